@@ -1,0 +1,143 @@
+// Shared widths, field types and constants of the demodulator.
+package rdm_pkg;
+
+  // BUILD LIMITS
+  localparam int unsigned CH_W        = 6;   // channel number, both builds
+  localparam int unsigned MAX_CH      = 48;
+  localparam int unsigned STAMP_W     = 16;  // sample stamp carried by items
+  localparam int unsigned COUNT_W     = 32;  // free-running sample counter
+
+  // DATAPATH WIDTHS
+  localparam int unsigned IN_W        = 16;  // s_axis I and Q
+  localparam int unsigned MIX_W       = 18;  // mixer output
+  localparam int unsigned CIC_W       = 30;  // CIC integrators and combs
+  localparam int unsigned SAMP_W      = 16;  // CIC output, FIR delay line, 4-sps sample
+  localparam int unsigned COEF_W      = 18;  // FIR tap
+  localparam int unsigned FIR_ACC_W   = 40;
+  localparam int unsigned PWR_W       = 32;  // radiometer state and thresholds
+  localparam int unsigned LEVEL_W     = 5;   // level exponent floor(log2 p)
+  localparam int unsigned ISI_W       = 18;  // interpolated ISI-free points
+  localparam int unsigned SOFT_W      = 7;   // soft rail, symmetric saturation
+  localparam int unsigned TAU_W       = 5;   // timing phase in 1/32 symbol
+  localparam int unsigned BM_W        = 10;  // branch metric
+  localparam int unsigned PM_W        = 20;  // path metric
+  localparam int unsigned DIL_W       = 16;  // deinterleaver word {fade, I, Q, spare}
+
+  // CHANNELIZER CONSTANTS
+  localparam int unsigned CIC_ORDER   = 4;
+  localparam int unsigned CIC_DECIM   = 8;
+  localparam int unsigned CIC_SHIFT   = 14;
+  localparam int unsigned FIR_TAPS    = 64;
+  localparam int unsigned FIR_SHIFT   = 17;
+  localparam int unsigned NUM_BANKS   = 8;
+  localparam int unsigned BANK_W      = 3;
+  localparam int unsigned CORDIC_ITER = 16;
+
+  // RECEIVER CONSTANTS
+  localparam int unsigned RAD_K       = 4;   // radiometer leak shift
+  localparam int unsigned TW_K        = 5;   // timing wave and power average leak shift
+  localparam int unsigned VOTE_SHIFT  = 3;   // vote only when |W|1 >= P >> VOTE_SHIFT
+  localparam int unsigned DOP_K       = 4;   // Doppler average leak shift
+  localparam int unsigned NORM_C      = 1;   // soft normalization offset
+  localparam int unsigned DET_PRE_W   = 12;  // saturated width before residual rotation
+  localparam int unsigned F_DELAY     = 4;   // burst-state feedback delay in symbols
+  localparam int unsigned D_APPLY     = 64;  // injection delay after the park symbol, samples
+  localparam int unsigned PAGE_WORDS  = 16;
+  localparam int unsigned SYNC_MAX    = 32;
+  localparam int unsigned POST_WIN_MAX = 4;
+  localparam int unsigned MAX_BLOCKS_MAX = 32;
+
+  // SHADOW SET WORD INDICES
+  localparam int unsigned SHADOW_WORDS = 16;
+  localparam int unsigned SH_CTRL      = 0;
+  localparam int unsigned SH_FREQ      = 1;
+  localparam int unsigned SH_DET_THR   = 2;
+  localparam int unsigned SH_FADE_THR  = 3;
+  localparam int unsigned SH_TIMING    = 4;
+  localparam int unsigned SH_SHAPE     = 5;
+  localparam int unsigned SH_SYNC_CFG  = 6;
+  localparam int unsigned SH_POST_CFG  = 7;
+  localparam int unsigned SH_SYNC_LO   = 8;
+  localparam int unsigned SH_SYNC_HI   = 9;
+  localparam int unsigned SH_POST_LO   = 10;
+  localparam int unsigned SH_POST_HI   = 11;
+
+  // SYMBOL RATE
+  typedef enum logic [1:0] {
+    RATE_2400 = 2'd0,
+    RATE_4800 = 2'd1,
+    RATE_9600 = 2'd2
+  } rate_e;
+
+  // ITEM KIND ON EVERY LINK
+  typedef enum logic {
+    KIND_DATA  = 1'b0,
+    KIND_APPLY = 1'b1
+  } kind_e;
+
+  typedef struct packed {
+    logic [CH_W-1:0]    ch;
+    kind_e              kind;
+    logic               flush;   // APPLY only: the marker comes from a flush
+    logic [STAMP_W-1:0] stamp;
+  } item_hdr_t;
+
+  // FRM TO DEC JOBS
+  typedef enum logic [1:0] {
+    JOB_OPEN  = 2'd0,
+    JOB_BLOCK = 2'd1,
+    JOB_CLOSE = 2'd2
+  } job_e;
+
+  // DEC TO OUT ITEMS
+  typedef enum logic [1:0] {
+    OITEM_OPEN  = 2'd0,
+    OITEM_PAY   = 2'd1,
+    OITEM_CLOSE = 2'd2
+  } oitem_e;
+
+  // END CAUSES
+  typedef enum logic [1:0] {
+    END_NORMAL      = 2'd0,
+    END_NO_POSTAMBLE = 2'd1,
+    END_LOST        = 2'd2,
+    END_TRUNCATED   = 2'd3
+  } end_cause_e;
+
+  // APPLY HANDSHAKE
+  typedef enum logic [1:0] {
+    AP_IDLE        = 2'd0,
+    AP_WAIT_IDLE   = 2'd1,
+    AP_WAIT_INJECT = 2'd2,
+    AP_IN_FLIGHT   = 2'd3
+  } apply_state_e;
+
+  // INTERRUPT CAUSES
+  localparam int unsigned IRQ_APPLY_DONE        = 0;
+  localparam int unsigned IRQ_COMMIT_REFUSED    = 1;
+  localparam int unsigned IRQ_BURST_DROPPED     = 2;
+  localparam int unsigned IRQ_INPUT_OVERRUN     = 3;
+  localparam int unsigned IRQ_INTERNAL_OVERFLOW = 4;
+  localparam int unsigned IRQ_W                 = 5;
+
+  // OUTPUT STREAM
+  localparam int unsigned TUSER_W = 13;
+
+  typedef struct packed {
+    logic [2:0]      quality;
+    logic            fade;
+    logic            truncated;
+    logic            last;
+    logic            start;
+    logic [CH_W-1:0] ch;
+  } tuser_t;
+
+  function automatic int unsigned rate_units(rate_e rate);
+    case (rate)
+      RATE_2400: return 1;
+      RATE_4800: return 2;
+      default:   return 4;
+    endcase
+  endfunction
+
+endpackage
