@@ -362,8 +362,8 @@ For symbol j with points x− and x+, ``present``, level exponent e and mode:
    X, Y, a = X − (Y >>> i), Y + (X >>> i), a − A_i, else
    X, Y, a = X + (Y >>> i), Y − (X >>> i), a + A_i. Then phi = R(a, 6) taken
    modulo 2^16 as a signed 16-bit turn.
-4. Phasors: rot(theta) for a 16-bit turn theta starts from X = 39796, Y = 0
-   (2^16/K), rotates by the quadrant theta[15:14] (0: (X, 0), 1: (0, X),
+4. Phasors: rot(theta) for a 16-bit turn theta starts from X = 39797, Y = 0
+   (round(2^16/K)), rotates by the quadrant theta[15:14] (0: (X, 0), 1: (0, X),
    2: (−X, 0), 3: (0, −X)), sets Z = 64·theta[13:0], runs the 16 steps of the
    mixer's rotator and gives (R(X, 2), R(Y, 2)), about 2^14·(cos, sin).
    P1 = rot(phi) and P2 = rot(−2·phi mod 2^16).
