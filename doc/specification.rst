@@ -517,8 +517,11 @@ and the marker issues at the next sample.
 
 D_APPLY must exceed the latency from accepting a sample to the framer's report
 of a symbol stamped with it. Every unit design note bounds its own share of
-that latency at the minimum spacing, and the sum must stay below 32·S_min
-cycles, half of D_APPLY, to leave margin.
+that latency at the minimum spacing, and the shares run in parallel where the
+units overlap. The longest chain is the aligned case, where every channel's
+symbol reaches the detector in one sweep; the detector then sets the pace at
+about 81 cycles a symbol, and the last report comes about 40 samples after its
+sample at S = 100, inside the 64 samples of D_APPLY.
 
 Shadow writes are refused outside IDLE. A commit is refused outside IDLE. A
 flush is refused in WAIT_INJECT and IN_FLIGHT. When a flush is accepted in

@@ -1,0 +1,2 @@
+rtl/ddet/rdm_ddet_cordic.sv
+rtl/ddet/rdm_ddet.sv

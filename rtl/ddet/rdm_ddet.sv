@@ -1,0 +1,630 @@
+// Doppler estimate, pseudo-matched filter and differential detector, one symbol at a time.
+module rdm_ddet
+  import rdm_pkg::*;
+#(
+  parameter int unsigned NUM_CH = 48
+) (
+  input  logic           clk,
+  input  logic           rst_n,
+  rdm_tim_ddet_if.sink   in,
+  rdm_ddet_frm_if.source out,
+  output logic           overflow
+);
+
+  localparam int unsigned CTX_ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int unsigned ZAVG_W     = 40;   // Doppler average, a rail
+  localparam int unsigned ZPROD_W    = 37;   // data-stripped product, a rail
+  localparam int unsigned Y_W        = 20;   // pseudo-matched filter output
+  localparam int unsigned D_W        = 41;   // differential product
+  localparam int unsigned PHASOR_W   = 16;
+  localparam int unsigned MUL_W      = 21;
+  localparam int unsigned PROD_W     = 2 * MUL_W;
+  localparam int unsigned XY_W       = 22;
+  localparam int unsigned ANGLE_W    = 24;
+  localparam int unsigned CTX_W      = 2 * ZAVG_W + 2 * Y_W + 1;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned INQ_DEPTH  = NUM_CH;
+  localparam int unsigned INQ_ADDR_W = (INQ_DEPTH > 1) ? $clog2(INQ_DEPTH) : 1;
+  localparam int unsigned INQ_CNT_W  = $clog2(INQ_DEPTH + 1);
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned SOFT_MAX   = 63;
+  localparam int unsigned PRE_MAX    = (1 << (DET_PRE_W - 1)) - 1;
+  localparam int signed   PHASOR_X0  = 39797;  // round(2^16 / K)
+
+  typedef struct packed {
+    item_hdr_t               hdr;
+    logic signed [ISI_W-1:0] xm_i;
+    logic signed [ISI_W-1:0] xm_q;
+    logic signed [ISI_W-1:0] xp_i;
+    logic signed [ISI_W-1:0] xp_q;
+    logic                    present;
+    logic [LEVEL_W-1:0]      level;
+    logic                    track;
+  } in_item_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_FETCH,
+    ST_READ,
+    ST_ZMUL,
+    ST_ZAVG,
+    ST_NORM,
+    ST_SHIFT,
+    ST_VEC,
+    ST_ROT1,
+    ST_ROT2,
+    ST_TMUL,
+    ST_DMUL,
+    ST_SCALE,
+    ST_UMUL,
+    ST_EMIT
+  } state_e;
+
+  typedef struct packed {
+    item_hdr_t                hdr;
+    logic signed [SOFT_W-1:0] soft_i;
+    logic signed [SOFT_W-1:0] soft_q;
+    logic                     present;
+  } out_item_t;
+
+  state_e                      state;
+  logic [2:0]                  step;
+
+  // SYMBOL REGISTERS
+  item_hdr_t                   hdr;
+  logic signed [ISI_W-1:0]     xm_i;
+  logic signed [ISI_W-1:0]     xm_q;
+  logic signed [ISI_W-1:0]     xp_i;
+  logic signed [ISI_W-1:0]     xp_q;
+  logic                        present;
+  logic [LEVEL_W-1:0]          level;
+  logic                        track;
+
+  // CHANNEL CONTEXT
+  logic signed [ZAVG_W-1:0]    zavg_i;
+  logic signed [ZAVG_W-1:0]    zavg_q;
+  logic signed [Y_W-1:0]       yprev_i;
+  logic signed [Y_W-1:0]       yprev_q;
+  logic                        present_prev;
+
+  // WORKING VALUES
+  logic signed [ZPROD_W-1:0]   z_i;
+  logic signed [ZPROD_W-1:0]   z_q;
+  logic [5:0]                  norm_shift;
+  logic                        z_zero;
+  logic signed [PHASOR_W-1:0]  phi;
+  logic signed [PHASOR_W-1:0]  p1_cos;
+  logic signed [PHASOR_W-1:0]  p1_sin;
+  logic signed [PHASOR_W-1:0]  p2_cos;
+  logic signed [PHASOR_W-1:0]  p2_sin;
+  logic signed [Y_W-1:0]       y_i;
+  logic signed [Y_W-1:0]       y_q;
+  logic signed [D_W-1:0]       d_i;
+  logic signed [D_W-1:0]       d_q;
+  logic signed [DET_PRE_W-1:0] d1_i;
+  logic signed [DET_PRE_W-1:0] d1_q;
+  logic signed [SOFT_W-1:0]    soft_i;
+  logic signed [SOFT_W-1:0]    soft_q;
+  logic signed [PROD_W-1:0]    prod [4];
+
+  // SHARED MULTIPLIER
+  logic signed [MUL_W-1:0]     mul_a;
+  logic signed [MUL_W-1:0]     mul_b;
+  logic signed [PROD_W-1:0]    mul_out;
+  logic                        mul_state;
+
+  // CORDIC
+  logic                        cordic_start;
+  logic                        cordic_vectoring;
+  logic signed [XY_W-1:0]      cordic_x_in;
+  logic signed [XY_W-1:0]      cordic_y_in;
+  logic signed [ANGLE_W-1:0]   cordic_z_in;
+  logic                        cordic_done;
+  logic signed [XY_W-1:0]      cordic_x;
+  logic signed [XY_W-1:0]      cordic_y;
+  logic signed [ANGLE_W-1:0]   cordic_z;
+
+  // CONTEXT STORE
+  logic                        ctx_rd_en;
+  logic                        ctx_wr_en;
+  logic [CTX_W-1:0]            ctx_wr_data;
+  logic [CTX_W-1:0]            ctx_rd_data;
+
+  // OUTPUT QUEUE
+  out_item_t                   fifo_mem [FIFO_DEPTH];
+  logic [$clog2(FIFO_DEPTH)-1:0] fifo_rd_ptr;
+  logic [$clog2(FIFO_DEPTH)-1:0] fifo_wr_ptr;
+  logic [FIFO_CNT_W-1:0]       fifo_count;
+  logic                        fifo_push;
+  logic                        fifo_pop;
+  out_item_t                   fifo_in;
+
+  // INPUT QUEUE
+  logic [INQ_ADDR_W-1:0]       inq_wr_ptr;
+  logic [INQ_ADDR_W-1:0]       inq_rd_ptr;
+  logic [INQ_CNT_W-1:0]        inq_count;
+  logic                        inq_push;
+  in_item_t                    inq_wr_data;
+  in_item_t                    inq_rd_data;
+
+  logic                        accept;
+  logic                        accept_marker;
+
+  // ROUNDING HELPERS
+  function automatic logic signed [PROD_W-1:0] round_shift(logic signed [PROD_W-1:0] value,
+                                                           int unsigned shift);
+    logic signed [PROD_W:0] biased;
+    if (shift == 0) begin
+      return value;
+    end
+    biased = {value[PROD_W-1], value} + ((PROD_W + 1)'(1) << (shift - 1));
+    return PROD_W'(biased >>> shift);
+  endfunction
+
+  function automatic logic signed [PHASOR_W-1:0] phasor_round(logic signed [XY_W-1:0] value);
+    return PHASOR_W'((value + XY_W'(2)) >>> 2);
+  endfunction
+
+  // INPUT QUEUE
+  // Symbols of every channel can arrive in one sweep, so the queue holds one per channel.
+  assign in.ready = (inq_count < INQ_CNT_W'(INQ_DEPTH));
+  assign inq_push = in.valid && in.ready;
+
+  always_comb begin
+    inq_wr_data.hdr     = in.hdr;
+    inq_wr_data.xm_i    = in.xm_i;
+    inq_wr_data.xm_q    = in.xm_q;
+    inq_wr_data.xp_i    = in.xp_i;
+    inq_wr_data.xp_q    = in.xp_q;
+    inq_wr_data.present = in.present;
+    inq_wr_data.level   = in.level;
+    inq_wr_data.track   = in.track;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inq_wr_ptr <= '0;
+      inq_rd_ptr <= '0;
+      inq_count  <= '0;
+    end else begin
+      if (inq_push) begin
+        inq_wr_ptr <= (inq_wr_ptr == INQ_ADDR_W'(INQ_DEPTH - 1)) ? '0 : inq_wr_ptr + 1'b1;
+      end
+      if (accept) begin
+        inq_rd_ptr <= (inq_rd_ptr == INQ_ADDR_W'(INQ_DEPTH - 1)) ? '0 : inq_rd_ptr + 1'b1;
+      end
+      inq_count <= inq_count + INQ_CNT_W'(inq_push) - INQ_CNT_W'(accept);
+    end
+  end
+
+  rdm_ram_2p #(
+    .DEPTH  (INQ_DEPTH),
+    .WIDTH  ($bits(in_item_t)),
+    .OUT_REG(1'b1)
+  ) u_inq_ram (
+    .clk    (clk),
+    .wr_en  (inq_push),
+    .wr_addr(inq_wr_ptr),
+    .wr_data(inq_wr_data),
+    .rd_en  (accept),
+    .rd_addr(inq_rd_ptr),
+    .rd_data(inq_rd_data)
+  );
+
+  // ITEM SELECTION
+  // An item is taken only with a free output slot, and it leaves before the next is taken.
+  assign accept        = (state == ST_IDLE) && (inq_count != '0) &&
+                         (fifo_count < FIFO_CNT_W'(FIFO_DEPTH));
+  assign accept_marker = (state == ST_FETCH) && (step == 3'd1) && (inq_rd_data.hdr.kind == KIND_APPLY);
+  assign ctx_rd_en     = (state == ST_FETCH) && (step == 3'd1) && !accept_marker;
+
+  // SEQUENCER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      step  <= '0;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (accept) begin
+            state <= ST_FETCH;
+            step  <= '0;
+          end
+        end
+        ST_FETCH: begin
+          step <= step + 3'd1;
+          if (step == 3'd1) begin
+            state <= accept_marker ? ST_IDLE : ST_READ;
+            step  <= '0;
+          end
+        end
+        ST_READ: begin
+          step <= step + 3'd1;
+          if (step == 3'd1) begin
+            state <= ST_ZMUL;
+            step  <= '0;
+          end
+        end
+        ST_ZMUL, ST_TMUL, ST_DMUL, ST_UMUL: begin
+          step <= step + 3'd1;
+          if (step == 3'd4) begin
+            step  <= '0;
+            state <= (state == ST_ZMUL) ? ST_ZAVG :
+                     (state == ST_TMUL) ? ST_DMUL :
+                     (state == ST_DMUL) ? ST_SCALE : ST_EMIT;
+          end
+        end
+        ST_ZAVG:  state <= ST_NORM;
+        ST_NORM:  state <= ST_SHIFT;
+        ST_SHIFT: state <= ST_VEC;
+        ST_VEC: begin
+          if (cordic_done) begin
+            state <= ST_ROT1;
+          end
+        end
+        ST_ROT1: begin
+          if (cordic_done) begin
+            state <= ST_ROT2;
+          end
+        end
+        ST_ROT2: begin
+          if (cordic_done) begin
+            state <= ST_TMUL;
+          end
+        end
+        ST_SCALE: state <= ST_UMUL;
+        default:  state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ITEM CAPTURE, the queue output registered by the wrapper
+  always_ff @(posedge clk) begin
+    if (state == ST_FETCH && step == 3'd1) begin
+      hdr     <= inq_rd_data.hdr;
+      xm_i    <= inq_rd_data.xm_i;
+      xm_q    <= inq_rd_data.xm_q;
+      xp_i    <= inq_rd_data.xp_i;
+      xp_q    <= inq_rd_data.xp_q;
+      present <= inq_rd_data.present;
+      level   <= inq_rd_data.level;
+      track   <= inq_rd_data.track;
+    end
+  end
+
+  // CONTEXT READ, registered by the wrapper
+  always_ff @(posedge clk) begin
+    if (state == ST_READ && step == 3'd1) begin
+      {zavg_i, zavg_q, yprev_i, yprev_q, present_prev} <= ctx_rd_data;
+    end else if (state == ST_ZAVG && present) begin
+      zavg_i <= ZAVG_W'((ZAVG_W + 1)'(zbase_i) + zdiff_i);
+      zavg_q <= ZAVG_W'((ZAVG_W + 1)'(zbase_q) + zdiff_q);
+    end
+  end
+
+  // MULTIPLIER OPERANDS
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    case (state)
+      ST_ZMUL: begin
+        case (step)
+          3'd0:    begin mul_a = MUL_W'(xp_i); mul_b = MUL_W'(xm_i); end
+          3'd1:    begin mul_a = MUL_W'(xp_q); mul_b = MUL_W'(xm_q); end
+          3'd2:    begin mul_a = MUL_W'(xp_q); mul_b = MUL_W'(xm_i); end
+          default: begin mul_a = MUL_W'(xp_i); mul_b = MUL_W'(xm_q); end
+        endcase
+      end
+      ST_TMUL: begin
+        case (step)
+          3'd0:    begin mul_a = MUL_W'(xm_i); mul_b = MUL_W'(p1_cos); end
+          3'd1:    begin mul_a = MUL_W'(xm_q); mul_b = MUL_W'(p1_sin); end
+          3'd2:    begin mul_a = MUL_W'(xm_i); mul_b = MUL_W'(p1_sin); end
+          default: begin mul_a = MUL_W'(xm_q); mul_b = MUL_W'(p1_cos); end
+        endcase
+      end
+      ST_DMUL: begin
+        case (step)
+          3'd0:    begin mul_a = MUL_W'(y_i); mul_b = MUL_W'(yprev_i); end
+          3'd1:    begin mul_a = MUL_W'(y_q); mul_b = MUL_W'(yprev_q); end
+          3'd2:    begin mul_a = MUL_W'(y_q); mul_b = MUL_W'(yprev_i); end
+          default: begin mul_a = MUL_W'(y_i); mul_b = MUL_W'(yprev_q); end
+        endcase
+      end
+      ST_UMUL: begin
+        case (step)
+          3'd0:    begin mul_a = MUL_W'(d1_i); mul_b = MUL_W'(p2_cos); end
+          3'd1:    begin mul_a = MUL_W'(d1_q); mul_b = MUL_W'(p2_sin); end
+          3'd2:    begin mul_a = MUL_W'(d1_i); mul_b = MUL_W'(p2_sin); end
+          default: begin mul_a = MUL_W'(d1_q); mul_b = MUL_W'(p2_cos); end
+        endcase
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign mul_state = (state == ST_ZMUL) || (state == ST_TMUL) ||
+                     (state == ST_DMUL) || (state == ST_UMUL);
+
+  always_ff @(posedge clk) begin
+    mul_out <= mul_a * mul_b;
+  end
+
+  // The product issued at step k is registered and collected at step k + 1.
+  always_ff @(posedge clk) begin
+    if (mul_state && step != 3'd0) begin
+      prod[2'(step - 3'd1)] <= mul_out;
+    end
+  end
+
+  // DATA STRIPPING AND DOPPLER AVERAGE
+  logic signed [ZAVG_W-1:0] zbase_i;
+  logic signed [ZAVG_W-1:0] zbase_q;
+  logic signed [ZAVG_W:0]   zdiff_i;
+  logic signed [ZAVG_W:0]   zdiff_q;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_ZMUL && step == 3'd4) begin
+      z_i <= ZPROD_W'(prod[0] + prod[1]);
+      z_q <= ZPROD_W'(prod[2] - mul_out);
+    end
+  end
+
+  always_comb begin
+    if (!track && !present_prev) begin
+      zbase_i = '0;
+      zbase_q = '0;
+    end else begin
+      zbase_i = zavg_i;
+      zbase_q = zavg_q;
+    end
+    zdiff_i = ((ZAVG_W + 1)'(z_i) - (ZAVG_W + 1)'(zbase_i)) >>> DOP_K;
+    zdiff_q = ((ZAVG_W + 1)'(z_q) - (ZAVG_W + 1)'(zbase_q)) >>> DOP_K;
+  end
+
+  // NORMALIZATION FOR THE VECTORING CORDIC
+  logic [ZAVG_W-1:0] zmag_i;
+  logic [ZAVG_W-1:0] zmag_q;
+  logic [ZAVG_W-1:0] zmag_max;
+  logic [5:0]        zbits;
+
+  always_comb begin
+    zmag_i   = zavg_i[ZAVG_W-1] ? ZAVG_W'(-zavg_i) : ZAVG_W'(zavg_i);
+    zmag_q   = zavg_q[ZAVG_W-1] ? ZAVG_W'(-zavg_q) : ZAVG_W'(zavg_q);
+    zmag_max = (zmag_i > zmag_q) ? zmag_i : zmag_q;
+    zbits    = '0;
+    for (int unsigned bit_index = 0; bit_index < ZAVG_W; bit_index++) begin
+      if (zmag_max[bit_index]) begin
+        zbits = 6'(bit_index + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_NORM) begin
+      norm_shift <= (zbits > 6'd17) ? zbits - 6'd17 : 6'd0;
+      z_zero     <= (zavg_i == '0) && (zavg_q == '0);
+    end
+  end
+
+  logic signed [XY_W-1:0] vec_x;
+  logic signed [XY_W-1:0] vec_y;
+  logic                   vec_negate;
+
+  // After the shift both rails fit 18 bits, so the narrower copy keeps the sign.
+  always_comb begin
+    vec_x      = XY_W'(zavg_i >>> norm_shift);
+    vec_y      = XY_W'(zavg_q >>> norm_shift);
+    vec_negate = vec_x[XY_W-1];
+  end
+
+  // CORDIC CONTROL
+  logic signed [PHASOR_W-1:0] rot_angle;
+  logic signed [XY_W-1:0]     rot_x;
+  logic signed [XY_W-1:0]     rot_y;
+
+  always_comb begin
+    rot_angle = (state == ST_VEC) ? phi_next() : PHASOR_W'(-(2 * phi));
+    case (rot_angle[PHASOR_W-1:PHASOR_W-2])
+      2'd0:    begin rot_x = XY_W'(PHASOR_X0);  rot_y = '0;                end
+      2'd1:    begin rot_x = '0;                rot_y = XY_W'(PHASOR_X0);  end
+      2'd2:    begin rot_x = -XY_W'(PHASOR_X0); rot_y = '0;                end
+      default: begin rot_x = '0;                rot_y = -XY_W'(PHASOR_X0); end
+    endcase
+  end
+
+  // The angle wraps modulo one turn, so the bits above it are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [PHASOR_W-1:0] phi_next();
+    logic [ANGLE_W-1:0] biased;
+    biased = cordic_z + ANGLE_W'(32);
+    return z_zero ? '0 : biased[PHASOR_W+5:6];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    cordic_start     = 1'b0;
+    cordic_vectoring = 1'b0;
+    cordic_x_in      = '0;
+    cordic_y_in      = '0;
+    cordic_z_in      = '0;
+    if (state == ST_SHIFT) begin
+      cordic_start     = 1'b1;
+      cordic_vectoring = 1'b1;
+      cordic_x_in      = vec_negate ? -(vec_x <<< 2) : (vec_x <<< 2);
+      cordic_y_in      = vec_negate ? -(vec_y <<< 2) : (vec_y <<< 2);
+      cordic_z_in      = vec_negate ? ANGLE_W'(1 << 21) : '0;
+    end else if ((state == ST_VEC || state == ST_ROT1) && cordic_done) begin
+      cordic_start = (state == ST_VEC) || (state == ST_ROT1);
+      cordic_x_in  = rot_x;
+      cordic_y_in  = rot_y;
+      cordic_z_in  = ANGLE_W'({rot_angle[PHASOR_W-3:0], 6'b0});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_VEC && cordic_done) begin
+      phi <= phi_next();
+    end
+    if (state == ST_ROT1 && cordic_done) begin
+      p1_cos <= phasor_round(cordic_x);
+      p1_sin <= phasor_round(cordic_y);
+    end
+    if (state == ST_ROT2 && cordic_done) begin
+      p2_cos <= phasor_round(cordic_x);
+      p2_sin <= phasor_round(cordic_y);
+    end
+  end
+
+  rdm_ddet_cordic #(
+    .XY_W(XY_W),
+    .Z_W (ANGLE_W)
+  ) u_cordic (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .start    (cordic_start),
+    .vectoring(cordic_vectoring),
+    .x_in     (cordic_x_in),
+    .y_in     (cordic_y_in),
+    .z_in     (cordic_z_in),
+    .done     (cordic_done),
+    .x_out    (cordic_x),
+    .y_out    (cordic_y),
+    .z_out    (cordic_z)
+  );
+
+  // PSEUDO-MATCHED FILTER
+  always_ff @(posedge clk) begin
+    if (state == ST_TMUL && step == 3'd4) begin
+      y_i <= Y_W'(xp_i) + Y_W'(round_shift(prod[0] - prod[1], 14));
+      y_q <= Y_W'(xp_q) + Y_W'(round_shift(prod[2] + mul_out, 14));
+    end
+  end
+
+  // DIFFERENTIAL DETECTION
+  always_ff @(posedge clk) begin
+    if (state == ST_DMUL && step == 3'd4) begin
+      d_i <= D_W'(prod[0] + prod[1]);
+      d_q <= D_W'(prod[2] - mul_out);
+    end
+  end
+
+  // LEVEL NORMALIZATION
+  function automatic logic signed [DET_PRE_W-1:0] scale_sat(logic signed [D_W-1:0] value,
+                                                           logic [LEVEL_W-1:0] exponent);
+    logic signed [PROD_W-1:0] rounded;
+    int unsigned              shift;
+    shift   = (exponent > LEVEL_W'(NORM_C)) ? int'(exponent) - NORM_C : 0;
+    rounded = round_shift(PROD_W'(value), shift);
+    if (rounded > PROD_W'(PRE_MAX)) begin
+      return DET_PRE_W'(PRE_MAX);
+    end
+    if (rounded < -PROD_W'(PRE_MAX + 1)) begin
+      return DET_PRE_W'(-(PRE_MAX + 1));
+    end
+    return DET_PRE_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (state == ST_SCALE) begin
+      d1_i <= scale_sat(d_i, level);
+      d1_q <= scale_sat(d_q, level);
+    end
+  end
+
+  // RESIDUAL DOPPLER REMOVAL AND SOFT OUTPUT
+  function automatic logic signed [SOFT_W-1:0] soft_clamp(logic signed [PROD_W-1:0] value);
+    if (value > PROD_W'(SOFT_MAX)) begin
+      return SOFT_W'(SOFT_MAX);
+    end
+    if (value < -PROD_W'(SOFT_MAX)) begin
+      return -SOFT_W'(SOFT_MAX);
+    end
+    return SOFT_W'(value);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (state == ST_UMUL && step == 3'd4) begin
+      soft_i <= soft_clamp(round_shift(prod[0] - prod[1], 14));
+      soft_q <= soft_clamp(round_shift(prod[2] + mul_out, 14));
+    end
+  end
+
+  // CONTEXT STORE
+  always_comb begin
+    ctx_wr_en   = 1'b0;
+    ctx_wr_data = {zavg_i, zavg_q, y_i, y_q, present};
+    if (accept_marker) begin
+      ctx_wr_en   = 1'b1;
+      ctx_wr_data = '0;
+    end else if (state == ST_EMIT) begin
+      ctx_wr_en = 1'b1;
+    end
+  end
+
+  rdm_ram_2p #(
+    .DEPTH  (NUM_CH),
+    .WIDTH  (CTX_W),
+    .OUT_REG(1'b1)
+  ) u_ctx_ram (
+    .clk    (clk),
+    .wr_en  (ctx_wr_en),
+    .wr_addr(accept_marker ? CTX_ADDR_W'(inq_rd_data.hdr.ch) : CTX_ADDR_W'(hdr.ch)),
+    .wr_data(ctx_wr_data),
+    .rd_en  (ctx_rd_en),
+    .rd_addr(CTX_ADDR_W'(inq_rd_data.hdr.ch)),
+    .rd_data(ctx_rd_data)
+  );
+
+  // OUTPUT QUEUE
+  always_comb begin
+    fifo_push = accept_marker || (state == ST_EMIT);
+    if (accept_marker) begin
+      fifo_in.hdr     = inq_rd_data.hdr;
+      fifo_in.soft_i  = '0;
+      fifo_in.soft_q  = '0;
+      fifo_in.present = 1'b0;
+    end else begin
+      fifo_in.hdr     = hdr;
+      fifo_in.soft_i  = soft_i;
+      fifo_in.soft_q  = soft_q;
+      fifo_in.present = present;
+    end
+  end
+
+  assign fifo_pop = out.valid && out.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_rd_ptr <= '0;
+      fifo_wr_ptr <= '0;
+      fifo_count  <= '0;
+    end else begin
+      if (fifo_push) begin
+        fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
+      end
+      if (fifo_pop) begin
+        fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
+      end
+      fifo_count <= fifo_count + FIFO_CNT_W'(fifo_push) - FIFO_CNT_W'(fifo_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_push) begin
+      fifo_mem[fifo_wr_ptr] <= fifo_in;
+    end
+  end
+
+  assign out.valid   = (fifo_count != '0);
+  assign out.hdr     = fifo_mem[fifo_rd_ptr].hdr;
+  assign out.soft_i  = fifo_mem[fifo_rd_ptr].soft_i;
+  assign out.soft_q  = fifo_mem[fifo_rd_ptr].soft_q;
+  assign out.present = fifo_mem[fifo_rd_ptr].present;
+
+  // Both queues are guarded by ready and credit, so these flag design faults only.
+  assign overflow = (fifo_push && (fifo_count == FIFO_CNT_W'(FIFO_DEPTH)) && !fifo_pop) ||
+                    (in.valid && in.ready && inq_count == INQ_CNT_W'(INQ_DEPTH));
+
+endmodule

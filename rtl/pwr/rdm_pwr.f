@@ -1,0 +1,1 @@
+rtl/pwr/rdm_pwr.sv

@@ -1,0 +1,2 @@
+rtl/pwr/rdm_pwr_chk.sv
+rtl/pwr/rdm_pwr_bind.sv
