@@ -1,0 +1,168 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show. A second review of the plan added cases S1 to S5. The
+table keeps each failing case, its severity, the fix and the test or run that
+covers it. A covering test marked "planned" does not exist yet and is listed
+in the known issues of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - R1
+     - Soft values shifted right by twice the level exponent are zero for a
+       channel at ordinary level, so every metric is zero and the BER is 0.5.
+     - serious
+     - Shift by the level exponent less one, then saturate (specification,
+       Doppler and differential detector).
+     - planned: top-level BER smoke at high SNR and soft range against the
+       model from −40 dBFS to −3 dBFS
+   * - R2
+     - A 16-symbol block with a 32-symbol postamble sends decoded postamble in
+       a NORMAL burst.
+     - serious
+     - Refuse R·C < L_post + W and search only at offsets 0 to W after a
+       block boundary.
+     - planned: APB refusal test; top-level burst at the smallest legal R·C
+       with the longest postamble and W
+   * - R3
+     - A shared 64-tap window per channel is overwritten by a backlog of CIC
+       outputs, so one channel's output depends on the others' load.
+     - serious
+     - The FIR writes a CIC output into the delay line only when it takes it
+       from its queue; the queue is sized for the aligned case.
+     - planned: 48 channels restarted on one sample, each compared with its
+       run alone
+   * - R4
+     - After reset no channel is enabled, so the sweep never offers a slot for
+       the first enable.
+     - serious
+     - The sweep covers channels that are enabled or have an injection due.
+     - planned: first enable after reset in every top-level test; formal
+       apply progress at 4 contexts
+   * - R5
+     - The first enable runs the NCO from uninitialized RAM.
+     - serious
+     - The apply that enables a disabled channel starts the phase at zero.
+     - planned: top level from random initial state; live frequency change
+       against the model
+   * - R6
+     - The park point and injection sample depended on service order, so host
+       activity on one channel moved another's apply.
+     - serious
+     - Sample stamps, park at or after n_c, injection at n_p + D_APPLY, flush
+       at n_c, no arbitration across channels.
+     - planned: isolation test with and without host activity on other
+       channels, including commits near a preamble
+   * - R7
+     - With a stalled sink, one channel's bursts took the last free pages and
+       another channel's burst was dropped.
+     - serious
+     - Per-channel page quotas in admission; a burst drops only at its own
+       channel's quota; the drop flag survives applies.
+     - planned: stalled-sink test with and without activity on other channels
+   * - R8
+     - Admission counted words, but pages are whole, so 48 bursts of 161
+       words need 528 pages of 512.
+     - serious
+     - Quotas in whole pages, status word included.
+     - planned: admission at the exact page limit and one over; full bursts on
+       every channel with a ready sink
+   * - R9
+     - A 16-bit deinterleaver word cannot hold two 8-bit rails and a tag.
+     - minor
+     - Soft rails are 7 bits.
+     - lint and width assertions; the fixed-point BER run uses 7 bits
+   * - R10
+     - The NCO phase sat in a store accessed at the decimated rate.
+     - minor
+     - Phase and frequency word in a per-slot store.
+     - planned: channelizer testbench at the shortest spacing
+   * - R11
+     - The bank lock read pending banks from the uninitialized shadow RAM.
+     - minor
+     - Active and pending banks in reset flops.
+     - planned: coefficient write in the first cycle after reset
+   * - R12
+     - A postamble found before the boundary left postamble symbols in the
+       block already sent to the decoder.
+     - minor
+     - Search only at offsets 0 to W after a boundary.
+     - planned: with R2, and a missing-postamble test
+   * - R13
+     - A flush cleared the dropped flag, so the next status word lost it.
+     - minor
+     - The dropped flag survives applies.
+     - planned: drop, flush, then a delivered burst with the flag set
+   * - R14
+     - Quality needs the hard decision, but traceback has no deinterleaver
+       port.
+     - minor
+     - ACS stores the 3-bit hard decision beside the survivors.
+     - planned: decoder testbench checks quality against the model
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - S1
+     - A quota shrunk while an old burst still holds its pages lets another
+       commit take pages the pool no longer has, and an untouched channel
+       finds the free list empty.
+     - serious
+     - Admission charges each channel the largest of its active quota, its
+       pending quota and the pages it holds.
+     - planned: stalled sink, shrink one quota, grow another to the limit,
+       third channel delivers without a drop
+   * - S2
+     - A commit parks a channel on a sync symbol that is still arriving, and
+       the marker clears the burst with no end marker.
+     - serious
+     - Park only at a SEARCH symbol with ``present`` low; a channel whose power
+       never falls needs a flush.
+     - planned: commit landing inside a sync word; the burst is delivered
+       under the old set
+   * - S3
+     - On constant data the timing wave holds only noise and the sign detector
+       walks the timing away, corrupting later blocks.
+     - serious
+     - The phase detector votes only when \|Re W\| + \|Im W\| is at least
+       P/8, else it holds.
+     - planned: long run of constant data followed by random data in one
+       burst
+   * - S4
+     - Doppler and timing averages of the previous burst pull the next
+       preamble away, so a weaker burst at another offset is missed.
+     - serious
+     - In acquisition mode W, P and Z clear when ``present`` rises; the mode
+       travels with each symbol.
+     - planned: strong burst at +Rs/8, then a burst 20 dB weaker at −Rs/8 on
+       the same channel
+   * - S5
+     - A slow but not stalled sink drains in close order, so one channel's
+       long burst delays another's until its quota fills.
+     - serious
+     - A live sink accepts on average one word per 4 cycles; each quota has
+       one extra page for what a channel gathers while the whole pool drains
+       at that rate.
+     - planned: sink at one word per 4 cycles with a long burst on one
+       channel; no drop on the other
