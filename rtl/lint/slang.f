@@ -1,0 +1,1 @@
+--error-limit 100
