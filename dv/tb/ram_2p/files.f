@@ -1,0 +1,5 @@
+-f rtl/common/rdm_common.f
+-f rtl/common/rdm_common_chk.f
+-f dv/macros/macros.f
+dv/tb/ram_2p/tb_ram_2p_case.sv
+dv/tb/ram_2p/tb_ram_2p.sv
