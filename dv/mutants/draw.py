@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and append them to mutants.tsv (python3 dv/mutants/draw.py COUNT)."""
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+SEED = ROOT / "dv/mutants/shuf.seed"
+UNITS = ["chan", "pwr", "tim", "ddet", "frm", "dec", "ctrl", "out"]
+CONTROL_WORDS = re.compile(r"valid|ready|state|_en\b|\ben\b|req|gnt|ack|cnt|count|full|empty|flush|"
+                           r"apply|park|busy|done|last|start|rst|sel|grant|pending")
+
+
+def enum_members():
+    groups = []
+    for path in [ROOT / "rtl/common/rdm_pkg.sv", *sorted(ROOT.glob("rtl/*/*.sv"))]:
+        for body in re.findall(r"typedef\s+enum[^{]*\{([^}]*)\}", path.read_text(), re.S):
+            names = re.findall(r"\b([A-Z][A-Z0-9_]*)\s*(?:=|,|$)", body.strip())
+            if len(names) > 1:
+                groups.append(names)
+    return groups
+
+
+def condition_span(text):
+    match = re.search(r"\bif\s*\(", text)
+    if not match:
+        return None
+    depth = 0
+    for index in range(match.end() - 1, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return match.end(), index
+    return None
+
+
+def invert_condition(text, _):
+    span = condition_span(text)
+    if span:
+        start, end = span
+        return text[:start] + "!(" + text[start:end] + ")" + text[end:]
+    return None
+
+
+def swap_add_sub(text, _):
+    if " + " in text:
+        return text.replace(" + ", " - ", 1)
+    if " - " in text:
+        return text.replace(" - ", " + ", 1)
+    return None
+
+
+def off_by_one(text, _):
+    match = re.search(r"(\d+)'d(\d+)|(?<![\w'.])(\d+)(?![\w'.:])(?![^\[]*\])", text)
+    if not match:
+        return None
+    if match.group(1):
+        return text[:match.start()] + f"{match.group(1)}'d{int(match.group(2)) + 1}" + text[match.end():]
+    return text[:match.start()] + str(int(match.group(3)) + 1) + text[match.end():]
+
+
+def change_comparison(text, _):
+    for old, new in ((" == ", " != "), (" != ", " == "), (" < ", " <= "), (" >= ", " > "), (" > ", " >= ")):
+        if old in text:
+            return text.replace(old, new, 1)
+    return None
+
+
+def drop_reset_assignment(text, context):
+    if re.match(r"[\w.\[\]]+\s*<=\s*('0|'1|\d+'[bdh][0-9a-fA-F_]+|[A-Z][A-Z0-9_]*|\d+)\s*;", text) \
+            and re.search(r"rst|reset", context):
+        return ""
+    return None
+
+
+def swap_enum_value(text, _):
+    for group in ENUMS:
+        for index, name in enumerate(group):
+            match = re.search(rf"\b{name}\b", text)
+            if match:
+                other = group[(index + 1) % len(group)]
+                return text[:match.start()] + other + text[match.end():]
+    return None
+
+
+def swap_logic(text, _):
+    if " && " in text:
+        return text.replace(" && ", " || ", 1)
+    if " || " in text:
+        return text.replace(" || ", " && ", 1)
+    return None
+
+
+def flip_bit(text, _):
+    for old, new in (("1'b1", "1'b0"), ("1'b0", "1'b1")):
+        if old in text:
+            return text.replace(old, new, 1)
+    return None
+
+
+OPERATORS = [invert_condition, swap_add_sub, off_by_one, change_comparison, drop_reset_assignment,
+             swap_enum_value, swap_logic, flip_bit]
+CONTROL_OPERATORS = {invert_condition, drop_reset_assignment, swap_enum_value}
+ENUMS = enum_members()
+
+
+def candidate_lines():
+    lines = []
+    for unit in UNITS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if path.stem.endswith(("_chk", "_bind")):
+                continue
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                code = text.strip()
+                if code and not code.startswith("//") and not re.match(r"(module|endmodule|import|input|output|"
+                                                                        r"parameter|localparam|logic|typedef)\b", code):
+                    lines.append(f"{path.relative_to(ROOT)}:{number}")
+    return lines
+
+
+def main():
+    count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
+    taken = {(row[1], row[2]) for row in rows[1:]}
+    next_id = 1 + max([int(row[0][1:]) for row in rows[1:]] or [0])
+
+    drawn = subprocess.run(["shuf", f"--random-source={SEED}"], input="\n".join(candidate_lines()) + "\n",
+                           capture_output=True, text=True, check=True).stdout.split()
+    added = []
+    for entry in drawn:
+        if len(added) == count:
+            break
+        name, number = entry.rsplit(":", 1)
+        if (name, number) in taken:
+            continue
+        source = (ROOT / name).read_text().splitlines()
+        text = source[int(number) - 1].strip()
+        context = " ".join(source[max(0, int(number) - 8):int(number) - 1])
+        for step in range(len(OPERATORS)):
+            operator = OPERATORS[(len(added) + step) % len(OPERATORS)]
+            new = operator(text, context)
+            if new is not None and new != text:
+                unit = name.split("/")[1]
+                bench = unit if (ROOT / "dv/tb" / unit / "files.f").exists() else "top"
+                kind = "control" if operator in CONTROL_OPERATORS or CONTROL_WORDS.search(text) else "datapath"
+                added.append([f"m{next_id + len(added):02d}", name, number, text, new, bench, kind,
+                              operator.__name__])
+                break
+
+    with TABLE.open("a") as table:
+        for row in added:
+            table.write("\t".join(row) + "\n")
+    print(f"added {len(added)} rows to {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()
