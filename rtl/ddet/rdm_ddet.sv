@@ -150,6 +150,22 @@ module rdm_ddet
   logic                        accept;
   logic                        accept_marker;
 
+  // NORMALIZATION AND ROTATION CONTROL
+  logic signed [ZAVG_W-1:0] zbase_i;
+  logic signed [ZAVG_W-1:0] zbase_q;
+  logic signed [ZAVG_W:0]   zdiff_i;
+  logic signed [ZAVG_W:0]   zdiff_q;
+  logic [ZAVG_W-1:0] zmag_i;
+  logic [ZAVG_W-1:0] zmag_q;
+  logic [ZAVG_W-1:0] zmag_max;
+  logic [5:0]        zbits;
+  logic signed [XY_W-1:0] vec_x;
+  logic signed [XY_W-1:0] vec_y;
+  logic                   vec_negate;
+  logic signed [PHASOR_W-1:0] rot_angle;
+  logic signed [XY_W-1:0]     rot_x;
+  logic signed [XY_W-1:0]     rot_y;
+
   // ROUNDING HELPERS
   function automatic logic signed [PROD_W-1:0] round_shift(logic signed [PROD_W-1:0] value,
                                                            int unsigned shift);
@@ -157,13 +173,22 @@ module rdm_ddet
     if (shift == 0) begin
       return value;
     end
-    biased = {value[PROD_W-1], value} + ((PROD_W + 1)'(1) << (shift - 1));
+    biased = $signed({value[PROD_W-1], value}) + $signed((PROD_W + 1)'(1) << (shift - 1));
     return PROD_W'(biased >>> shift);
   endfunction
 
   function automatic logic signed [PHASOR_W-1:0] phasor_round(logic signed [XY_W-1:0] value);
     return PHASOR_W'((value + XY_W'(2)) >>> 2);
   endfunction
+
+  // The angle wraps modulo one turn, so the bits above it are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [PHASOR_W-1:0] phi_next();
+    logic [ANGLE_W-1:0] biased;
+    biased = cordic_z + ANGLE_W'(32);
+    return z_zero ? '0 : biased[PHASOR_W+5:6];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // INPUT QUEUE
   // Symbols of every channel can arrive in one sweep, so the queue holds one per channel.
@@ -359,11 +384,6 @@ module rdm_ddet
   end
 
   // DATA STRIPPING AND DOPPLER AVERAGE
-  logic signed [ZAVG_W-1:0] zbase_i;
-  logic signed [ZAVG_W-1:0] zbase_q;
-  logic signed [ZAVG_W:0]   zdiff_i;
-  logic signed [ZAVG_W:0]   zdiff_q;
-
   always_ff @(posedge clk) begin
     if (state == ST_ZMUL && step == 3'd4) begin
       z_i <= ZPROD_W'(prod[0] + prod[1]);
@@ -384,11 +404,6 @@ module rdm_ddet
   end
 
   // NORMALIZATION FOR THE VECTORING CORDIC
-  logic [ZAVG_W-1:0] zmag_i;
-  logic [ZAVG_W-1:0] zmag_q;
-  logic [ZAVG_W-1:0] zmag_max;
-  logic [5:0]        zbits;
-
   always_comb begin
     zmag_i   = zavg_i[ZAVG_W-1] ? ZAVG_W'(-zavg_i) : ZAVG_W'(zavg_i);
     zmag_q   = zavg_q[ZAVG_W-1] ? ZAVG_W'(-zavg_q) : ZAVG_W'(zavg_q);
@@ -408,10 +423,6 @@ module rdm_ddet
     end
   end
 
-  logic signed [XY_W-1:0] vec_x;
-  logic signed [XY_W-1:0] vec_y;
-  logic                   vec_negate;
-
   // After the shift both rails fit 18 bits, so the narrower copy keeps the sign.
   always_comb begin
     vec_x      = XY_W'(zavg_i >>> norm_shift);
@@ -420,10 +431,6 @@ module rdm_ddet
   end
 
   // CORDIC CONTROL
-  logic signed [PHASOR_W-1:0] rot_angle;
-  logic signed [XY_W-1:0]     rot_x;
-  logic signed [XY_W-1:0]     rot_y;
-
   always_comb begin
     rot_angle = (state == ST_VEC) ? phi_next() : PHASOR_W'(-(2 * phi));
     case (rot_angle[PHASOR_W-1:PHASOR_W-2])
@@ -434,14 +441,6 @@ module rdm_ddet
     endcase
   end
 
-  // The angle wraps modulo one turn, so the bits above it are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [PHASOR_W-1:0] phi_next();
-    logic [ANGLE_W-1:0] biased;
-    biased = cordic_z + ANGLE_W'(32);
-    return z_zero ? '0 : biased[PHASOR_W+5:6];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     cordic_start     = 1'b0;
