@@ -31,6 +31,11 @@ module rdm_ddet
   localparam int unsigned PRE_MAX    = (1 << (DET_PRE_W - 1)) - 1;
   localparam int signed   PHASOR_X0  = 39797;  // round(2^16 / K)
 
+  localparam logic signed [2*MUL_W-1:0] PRE_HIGH  = (2 * MUL_W)'(PRE_MAX);
+  localparam logic signed [2*MUL_W-1:0] PRE_LOW   = -(2 * MUL_W)'(PRE_MAX + 1);
+  localparam logic signed [2*MUL_W-1:0] SOFT_HIGH = (2 * MUL_W)'(SOFT_MAX);
+  localparam logic signed [2*MUL_W-1:0] SOFT_LOW  = -(2 * MUL_W)'(SOFT_MAX);
+
   typedef struct packed {
     item_hdr_t               hdr;
     logic signed [ISI_W-1:0] xm_i;
@@ -149,6 +154,7 @@ module rdm_ddet
 
   logic                        accept;
   logic                        accept_marker;
+  logic                        out_of_reset;
 
   // NORMALIZATION AND ROTATION CONTROL
   logic signed [ZAVG_W-1:0] zbase_i;
@@ -190,9 +196,14 @@ module rdm_ddet
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // No transfer is taken while the unit is in reset.
+  always_ff @(posedge clk) begin
+    out_of_reset <= rst_n;
+  end
+
   // INPUT QUEUE
   // Symbols of every channel can arrive in one sweep, so the queue holds one per channel.
-  assign in.ready = (inq_count < INQ_CNT_W'(INQ_DEPTH));
+  assign in.ready = out_of_reset && (inq_count < INQ_CNT_W'(INQ_DEPTH));
   assign inq_push = in.valid && in.ready;
 
   always_comb begin
@@ -516,11 +527,11 @@ module rdm_ddet
     int unsigned              shift;
     shift   = (exponent > LEVEL_W'(NORM_C)) ? int'(exponent) - NORM_C : 0;
     rounded = round_shift(PROD_W'(value), shift);
-    if (rounded > PROD_W'(PRE_MAX)) begin
-      return DET_PRE_W'(PRE_MAX);
+    if (rounded > PRE_HIGH) begin
+      return DET_PRE_W'(PRE_HIGH);
     end
-    if (rounded < -PROD_W'(PRE_MAX + 1)) begin
-      return DET_PRE_W'(-(PRE_MAX + 1));
+    if (rounded < PRE_LOW) begin
+      return DET_PRE_W'(PRE_LOW);
     end
     return DET_PRE_W'(rounded);
   endfunction
@@ -534,11 +545,11 @@ module rdm_ddet
 
   // RESIDUAL DOPPLER REMOVAL AND SOFT OUTPUT
   function automatic logic signed [SOFT_W-1:0] soft_clamp(logic signed [PROD_W-1:0] value);
-    if (value > PROD_W'(SOFT_MAX)) begin
-      return SOFT_W'(SOFT_MAX);
+    if (value > SOFT_HIGH) begin
+      return SOFT_W'(SOFT_HIGH);
     end
-    if (value < -PROD_W'(SOFT_MAX)) begin
-      return -SOFT_W'(SOFT_MAX);
+    if (value < SOFT_LOW) begin
+      return SOFT_W'(SOFT_LOW);
     end
     return SOFT_W'(value);
   endfunction

@@ -90,6 +90,7 @@ module rdm_pwr
   logic [PWR_W-1:0]         marker_fade_thr;
   logic                     marker_push;
 
+  logic                     out_of_reset;
   logic                     head_is_marker;
   logic                     hazard;
   logic                     room;
@@ -97,6 +98,11 @@ module rdm_pwr
   logic                     take_marker;
 
   // INPUT ACCEPTANCE
+  // No transfer is taken while the unit is in reset.
+  always_ff @(posedge clk) begin
+    out_of_reset <= rst_n;
+  end
+
   assign head_is_marker = in.valid && (in.hdr.kind == KIND_APPLY);
 
   // Same-channel items must see the context written by the one ahead of them.
@@ -109,7 +115,7 @@ module rdm_pwr
                      FIFO_CNT_W'(s3_valid) + FIFO_CNT_W'(s4_valid);
   assign room      = (fifo_count + in_flight) < FIFO_CNT_W'(FIFO_DEPTH);
 
-  assign take_data   = in.valid && !head_is_marker && !hazard && room &&
+  assign take_data   = out_of_reset && in.valid && !head_is_marker && !hazard && room &&
                        (marker_state == MK_IDLE);
   assign take_marker = (marker_state == MK_WRITE);
   assign in.ready    = take_data || take_marker;
