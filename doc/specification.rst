@@ -160,7 +160,9 @@ sample k of the channel uses ``P_k``, and ``P_(k+1) = P_k + FREQ`` (mod 2^32).
 The channel's centre frequency is FREQ·614,400/2^32 Hz with FREQ signed. An
 apply that keeps an enabled channel enabled keeps P, so the first sample of
 the new set uses the old phase advanced by the old frequency word. An apply
-that enables a disabled channel starts P at zero. The mixer output is
+that enables a disabled channel starts P at zero. A flush that keeps a
+channel enabled also keeps P, and an apply of a disabled set to a disabled
+channel still issues its marker. The mixer output is
 x·exp(−j·2π·P/2^32), computed by a CORDIC rotator, which keeps spurs far more
 than 70 dB below the carrier without a sine table.
 
@@ -248,7 +250,8 @@ For each 4-sps sample x_n of a channel the radiometer computes
 s = I² + Q² (32 bits unsigned) and ``p += (s − p) >>> 4`` (32 bits unsigned,
 p = 0 at a restart). ``present`` sets when it is low and p > DET_THR, clears
 when it is high and p < FADE_THR, and otherwise holds; it is low at a restart.
-The level exponent is floor(log2 p), or 0 when p = 0 (5 bits). The sample
+Both thresholds are compared with the updated p. The level exponent is
+floor(log2 p), or 0 when p = 0 (5 bits). The sample
 leaves with the new ``present`` and level exponent. A set with
 FADE_THR > DET_THR is refused at commit.
 
@@ -273,7 +276,9 @@ r = s·exp(−jπn/2), that is (s, 0), (0, −s), (−s, 0) or (0, s) for n mod 
 and while it is low both hold. In acquisition mode, when ``present`` rises
 (high on this sample, low on the channel's previous sample) W and P are
 cleared just before the update, so the averages of a previous burst cannot
-pull a new one. With the pulse centre at c samples, arg W = −2π·c/4.
+pull a new one. The mode for this rule is that of the last symbol emitted,
+acquisition before the first, and the previous sample's ``present`` is low
+after a restart. With the pulse centre at c samples, arg W = −2π·c/4.
 
 Symbol position and interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -318,9 +323,10 @@ state after symbol j − F is 1, with F = 4; otherwise it is acquisition.
 * Acquisition: the step is delta = v·ACQ_STEP (ACQ_STEP in 1 to 4), the
   vote counter is cleared, N is set to N_TRACK and the fade counter is
   cleared.
-* Tracking: the vote counter adds v. When it reaches +N the step is +1 and
-  the counter clears; when it reaches −N the step is −1 and the counter
-  clears; otherwise the step is 0. Then N is adjusted by the fade rule.
+* Tracking: the vote counter adds v. When it is then at least +N the step is
+  +1 and the counter clears; when it is at most −N the step is −1 and the
+  counter clears; otherwise the step is 0. N here is the value before this
+  symbol's fade rule, which is applied next.
 
 Fade rule, in tracking, after the vote: the fade counter clears when the
 symbol's ``present`` differs from the previous symbol's. Then, if ``present``
@@ -353,7 +359,8 @@ For symbol j with points x− and x+, ``present``, level exponent e and mode:
 2. Averaging while ``present`` is high: ``Z += (z − Z) >>> 4`` (40 bits signed
    a rail), holding while it is low. In acquisition mode Z clears before the
    update when ``present`` rises (high on this symbol, low on the channel's
-   previous symbol).
+   previous symbol). The previous symbol's ``present`` is low after a
+   restart.
 3. Angle phi = arg Z by a CORDIC in vectoring mode, as 16 bits of a turn.
    With Z = 0, phi = 0. Otherwise let m = max(|Re Z|, |Im Z|), let
    sh = max(0, bitlen(m) − 17), and take (x, y) = (Re Z >>> sh, Im Z >>> sh).
@@ -397,7 +404,9 @@ symbol k::
 
 The pattern is detected when C > 0 and 16·C >= THR·A, where THR (0 to 16) is
 the channel's threshold in sixteenths. Symbols before the restart count as
-zero. Sync detection also needs the symbol's ``present``. Postamble detection
+zero. Sync detection also needs the symbol's ``present`` and at least L_sync
+symbols consumed since the restart, so a window that is mostly the zeros of a
+restart cannot fire on one or two noisy symbols. Postamble detection
 is gated only by its window.
 
 States
@@ -409,7 +418,8 @@ Each symbol k of a channel goes through these steps in order.
    symbol's stamp is at least the commit stamp n_c (16-bit modular compare,
    (stamp − n_c) mod 2^16 < 2^15), the channel is armed. Later symbols need
    no compare.
-2. SEARCH: an armed channel in SEARCH parks at the first symbol whose
+2. SEARCH (only for a symbol that starts in SEARCH, so the symbol that
+   closes a burst cannot park): an armed channel in SEARCH parks at the first symbol whose
    ``present`` is low, and reports that symbol's stamp n_p to control. A
    parked channel detects nothing until its APPLY marker. Parking waits for
    ``present`` low so that a commit never cuts a burst whose sync word is
@@ -420,8 +430,10 @@ Each symbol k of a channel goes through these steps in order.
 
    a. Fade: the fade run counts consecutive symbols with ``present`` low and
       clears on a high one. When it exceeds FADE_LIMIT the framer sends
-      CLOSE(LOST), discards the partial block and returns to SEARCH. A fall of
-      ``present`` inside a burst is a fade onset event.
+      CLOSE(LOST), discards the partial block and returns to SEARCH. A fade onset
+      event is a PAYLOAD symbol with ``present`` low whose previous symbol
+      had ``present`` high (the symbol that completed the sync word counts
+      as the previous one).
    b. Postamble: after at least one block, when the index i of the symbol
       within the current block satisfies L_post − 1 <= i <= L_post − 1 + W,
       the postamble is correlated. On detection the framer sends
@@ -443,7 +455,9 @@ Markers
 On an APPLY marker the framer sends CLOSE(TRUNCATED) if the channel is in
 PAYLOAD, passes the marker to the decoder, loads its fields of the new set,
 clears the channel's history and state (SEARCH, half 0, unparked, unarmed),
-restarts its consumed count at 0 and toggles the epoch.
+restarts its consumed count at 0 and toggles the epoch. The deinterleaver
+half returns to 0 only on a marker, never at OPEN or CLOSE. The previous
+symbol's ``present`` is low after a restart.
 
 Deinterleaver
 ~~~~~~~~~~~~~
@@ -522,6 +536,12 @@ units overlap. The longest chain is the aligned case, where every channel's
 symbol reaches the detector in one sweep; the detector then sets the pace at
 about 81 cycles a symbol, and the last report comes about 40 samples after its
 sample at S = 100, inside the 64 samples of D_APPLY.
+
+A park report reaches control within 64 samples of n_p (see D_APPLY), but
+the time from injection to retirement depends on the queues behind the
+channel. A host must therefore read APPLY_BUSY (or wait for APPLY_DONE)
+before it writes the shadow set of a channel again. A command or shadow
+write that comes earlier may be refused, and a refusal changes nothing.
 
 Shadow writes are refused outside IDLE. A commit is refused outside IDLE. A
 flush is refused in WAIT_INJECT and IN_FLIGHT. When a flush is accepted in
