@@ -208,10 +208,12 @@ are a host access meeting an event of the datapath in the same cycle.
 ==========================================  ====================================================
 requests                                    outcome
 ==========================================  ====================================================
-COMMAND and an accepted sample              the sample is n_c
+COMMAND and an accepted sample              the sample is n_c, the counter value in the
+                                            cycle PREADY is high
 COMMAND or shadow write and a marker        the access sees the state before the retirement
 retirement on the same channel              and is refused
-FLUSH in WAIT_IDLE and a park report        the flush is taken and the report ignored
+FLUSH in WAIT_IDLE and a park report        the flush is taken and the report ignored, also
+                                            when the report comes during the flush's access
 shadow write and a commit                   serialized by APB; the commit freezes the set
                                             written before it
 commit and flush on one channel             serialized; a flush after a commit is taken in
@@ -219,7 +221,9 @@ commit and flush on one channel             serialized; a flush after a commit i
 coefficient write and a bank lock change    the lock is checked in the first cycle of the
                                             access phase; a bank locked then stays refused
                                             for that access
-counter read and an increment               the read returns the count before the increment
+counter read and an increment               the read returns the count before the increment;
+                                            "the same cycle" is the first cycle of the access
+                                            phase, for reads, clears and W1C writes alike
 counter clear and an increment              the count becomes 1
 sticky cause set and its W1C clear          the cause stays set
 admission and a change of held pages        the held counts of the evaluation cycle are used;

@@ -1,0 +1,129 @@
+Control unit
+============
+
+The control unit holds the registers, the shadow store and the per-channel
+apply handshake. It also keeps the admission sums, the coefficient bank locks
+and the event counters. Everything a channel needs every cycle (enables,
+rates, banks, quotas, apply states) is held in reset flops, and the larger
+tables sit behind the RAM wrappers.
+
+APB access
+----------
+
+An access is decoded in its first access-phase cycle. Address, strobe,
+read-only and bank lock checks are made there, as are writes to IRQ_STATUS
+and IRQ_ENABLE, global counter reads and clears, and the slot of a
+per-channel counter read or clear. PREADY is a registered state, so every
+access has at least one wait cycle.
+
+===================  ====================================================
+access               waits for
+===================  ====================================================
+global register      nothing (two cycles)
+counter              the counter pipeline (three cycles)
+stamp register       the stamp RAM read (three cycles)
+shadow word          a slot on the shadow port and its read data
+coefficient          ``coef.ack``
+COMMAND              six shadow reads, the set checks and one scan
+===================  ====================================================
+
+The longest access is a COMMAND on the large build. Each shadow read can wait
+16 cycles for unit loads, the checks take four cycles and the scan takes
+NUM_CH + 2, so the wait is below 180 cycles and within the 256 that the
+interface allows.
+
+Shadow store
+------------
+
+The store is a one-port RAM of NUM_CH × 16 words of 32 bits with a registered
+output. The three unit ports and the host share it. Units go first and rotate
+among themselves. A host access that has waited 16 cycles takes the next
+slot, which bounds its wait while a burst of markers loads. Read data returns
+two cycles after the grant, in grant order on each port.
+
+Writes to SH_CTRL and SH_FREQ also update the pending flops that the
+channelizer reads (``pend_en``, ``pend_rate``, ``pend_bank``, ``pend_freq``).
+Shadow writes are refused outside IDLE, so these flops are stable from the
+command until the marker issues.
+
+Apply handshake
+---------------
+
+A command takes effect in the cycle its access completes, and the sample
+count in that cycle is its stamp n_c. A flush, or a commit on a disabled
+channel, goes to WAIT_INJECT with no samples left to wait, so the marker is
+due at sample n_c. A commit on an enabled channel raises ``park.req`` and
+waits for the framer's report.
+
+A park report of stamp n_p gives the distance d = n_p + 64 − s modulo 2^16,
+where s is the low half of the sample count in the report cycle. The channel
+then waits for d further accepted samples (d − 1 if a sample is accepted in
+the report cycle). A distance that is negative as a 16-bit number means the
+injection sample has already been accepted. INTERNAL_OVERFLOW is then set and
+the marker is due at the next sample.
+
+``sched.inject_due`` is set in the cycle after the acceptance of the
+injection sample and stays high until ``sched.inject_valid`` names the
+channel. That cycle moves the channel to IN_FLIGHT, copies the pending
+enable, rate, bank and quota to the active flops and writes the restart stamp
+(the injection sample plus one). The retirement from the output unit returns
+the channel to IDLE and sets APPLY_DONE.
+
+The unit adds no cycle to the latency that D_APPLY covers. A report is turned
+into a sample count in the cycle it arrives.
+
+Admission
+---------
+
+A scan visits one channel a cycle and sums the rate units and pages charged
+to it, with one register stage between the channel mux and the adders. Its
+result is RATE_USED and PAGES_USED. A command restarts the scan with its own
+candidate in place of the channel's charge and is decided on the result.
+Taking the held counts from a scan is safe, because during a scan no charge
+can rise.
+
+The quota is computed over three cycles as R·C, then
+MAX_BLOCKS·(R·C − 2), then the page count of the specification.
+
+Counters
+--------
+
+Each per-channel counter table is a RAM with one read-modify-write pipeline
+of two stages and forwarding between back-to-back updates. A host read or
+clear takes the pipeline slot first and an event that meets it waits one
+cycle, so a read returns the count before the event and a clear leaves a
+count of 1. The global counters are flops with the same rules.
+
+Stores
+------
+
+==================  ===============  ==================================
+store               size (large)     contents
+==================  ===============  ==================================
+shadow store        768 × 32         shadow sets
+restart stamps      48 × 32          RESTART_STAMP
+commit stamps       48 × 32          COMMIT_STAMP
+park stamps         48 × 16          PARK_STAMP
+counters            3 × 48 × 32      BURST_COUNT, FALSE_ALARMS, FADE_ONSETS
+==================  ===============  ==================================
+
+The stamp and counter tables read back zero for a channel until it is first
+written after reset, using a written bit per channel, because their RAMs are
+not reset.
+
+The only queue is the one held event in front of each counter table. It
+cannot overflow because host accesses are at least three cycles apart.
+
+Settled here
+------------
+
+* "The same cycle" for counter reads and clears, W1C clears and the bank
+  lock check is the first access-phase cycle of the APB access.
+* A park report for a channel whose FLUSH is in its access phase is ignored,
+  and the flush is taken.
+* A shadow set locks its bank from its first SH_CTRL write after reset,
+  whether or not it enables the channel.
+* FALSE_ALARMS counts delivered bursts. A dropped burst is counted only in
+  DROP_COUNT.
+* A marker or a retirement that the handshake does not expect sets
+  INTERNAL_OVERFLOW, as does a lost counter event.

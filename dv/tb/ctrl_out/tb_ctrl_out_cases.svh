@@ -1,0 +1,424 @@
+// Directed and random cases of tb_ctrl_out, run in order from one reset.
+
+// RESET
+task automatic do_reset(int unsigned cycles);
+  @(posedge clk);
+  #1;
+  rst_n = 1'b0;
+  samples_on = 1'b0;
+  items.delete();
+  for (int unit = 0; unit < 3; unit++) begin
+    load_queue[unit].delete();
+    load_pending[unit].delete();
+  end
+  @(posedge clk);
+  repeat (cycles) begin
+    @(negedge clk);
+    check(!pready && !m_axis_tvalid && !irq && !dec.ready, "outputs active in reset");
+  end
+  tb_count = 0;
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    expect_valid[ch] = 1'b0;
+  end
+  out_words.delete();
+  out_users.delete();
+  #1;
+  rst_n = 1'b1;
+endtask
+
+task automatic case_reset_values();
+  rd_expect(16'(RDM_ID), RDM_ID_VALUE, "ID");
+  rd_expect(16'(RDM_BUILD), (32'(POOL_PAGES) << RDM_BUILD_PAGES_SHIFT) | (32'(RATE_BUDGET) << RDM_BUILD_RATE_SHIFT) |
+            32'(NUM_CH), "BUILD");
+  rd_expect(16'(RDM_IRQ_STATUS), RDM_IRQ_STATUS_RESET, "IRQ_STATUS");
+  rd_expect(16'(RDM_IRQ_ENABLE), RDM_IRQ_ENABLE_RESET, "IRQ_ENABLE");
+  rd_expect(16'(RDM_SAMPLE_COUNT), RDM_SAMPLE_COUNT_RESET, "SAMPLE_COUNT");
+  rd_expect(16'(RDM_RATE_USED), RDM_RATE_USED_RESET, "RATE_USED");
+  rd_expect(16'(RDM_PAGES_USED), RDM_PAGES_USED_RESET, "PAGES_USED");
+  rd_expect(16'(RDM_DROP_COUNT), RDM_DROP_COUNT_RESET, "DROP_COUNT");
+  rd_expect(16'(RDM_OVERRUN_COUNT), RDM_OVERRUN_COUNT_RESET, "OVERRUN_COUNT");
+  rd_expect(16'(RDM_APPLY_BUSY_LO), RDM_APPLY_BUSY_LO_RESET, "APPLY_BUSY_LO");
+  rd_expect(16'(RDM_APPLY_BUSY_HI), RDM_APPLY_BUSY_HI_RESET, "APPLY_BUSY_HI");
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    rd_expect(ch_reg(ch, RDM_CH_STATE), RDM_CH_STATE_RESET, "STATE");
+    rd_expect(ch_reg(ch, RDM_CH_RESTART_STAMP), RDM_CH_RESTART_STAMP_RESET, "RESTART_STAMP");
+    rd_expect(ch_reg(ch, RDM_CH_COMMIT_STAMP), RDM_CH_COMMIT_STAMP_RESET, "COMMIT_STAMP");
+    rd_expect(ch_reg(ch, RDM_CH_PARK_STAMP), RDM_CH_PARK_STAMP_RESET, "PARK_STAMP");
+    rd_expect(ch_reg(ch, RDM_CH_QUOTA), RDM_CH_QUOTA_RESET, "QUOTA");
+    rd_expect(ch_reg(ch, RDM_CH_BURST_COUNT), RDM_CH_BURST_COUNT_RESET, "BURST_COUNT");
+    rd_expect(ch_reg(ch, RDM_CH_FALSE_ALARMS), RDM_CH_FALSE_ALARMS_RESET, "FALSE_ALARMS");
+    rd_expect(ch_reg(ch, RDM_CH_FADE_ONSETS), RDM_CH_FADE_ONSETS_RESET, "FADE_ONSETS");
+  end
+endtask
+
+// APB ERRORS
+task automatic case_apb_errors();
+  logic [31:0] data;
+  bit          err;
+  rd(16'h0030, data, 1'b1);
+  rd(16'h0FFC, data, 1'b1);
+  rd(16'h1800, data, 1'b1);
+  rd(16'h2000, data, 1'b1);
+  rd(ch_reg(NUM_CH, 0), data, 1'b1);
+  rd(ch_reg(0, 32'h30), data, 1'b1);
+  rd(ch_reg(0, 32'h3C), data, 1'b1);
+  rd(ch_reg(0, 32'h60), data, 1'b1);
+  rd(ch_reg(1, 32'h7C), data, 1'b1);
+  rd(16'hFFFC, data, 1'b1);
+  wr(16'(RDM_ID), 32'h1, 1'b1, "read-only ID");
+  wr(16'(RDM_BUILD), 32'h1, 1'b1, "read-only BUILD");
+  wr(16'(RDM_SAMPLE_COUNT), 32'h1, 1'b1, "read-only SAMPLE_COUNT");
+  wr(16'(RDM_RATE_USED), 32'h1, 1'b1, "read-only RATE_USED");
+  wr(16'(RDM_PAGES_USED), 32'h1, 1'b1, "read-only PAGES_USED");
+  wr(16'(RDM_APPLY_BUSY_LO), 32'h1, 1'b1, "read-only BUSY_LO");
+  wr(16'(RDM_APPLY_BUSY_HI), 32'h1, 1'b1, "read-only BUSY_HI");
+  wr(ch_reg(0, RDM_CH_STATE), 32'h1, 1'b1, "read-only STATE");
+  wr(ch_reg(0, RDM_CH_RESTART_STAMP), 32'h1, 1'b1, "read-only RESTART_STAMP");
+  wr(ch_reg(0, RDM_CH_COMMIT_STAMP), 32'h1, 1'b1, "read-only COMMIT_STAMP");
+  wr(ch_reg(0, RDM_CH_PARK_STAMP), 32'h1, 1'b1, "read-only PARK_STAMP");
+  wr(ch_reg(0, RDM_CH_QUOTA), 32'h1, 1'b1, "read-only QUOTA");
+  wr(16'h0030, 32'h1, 1'b1, "unmapped");
+  apb(1'b1, 16'(RDM_IRQ_ENABLE), 32'h1F, data, err, 4'h7);
+  check(err, "partial strobe write accepted");
+  rd_expect(16'(RDM_IRQ_ENABLE), 32'h0, "IRQ_ENABLE after refused write");
+  apb(1'b1, ch_reg(0, RDM_SH_FREQ), 32'h1234, data, err, 4'h1);
+  check(err, "partial strobe shadow write accepted");
+  command(NUM_CH, 1'b0, 1'b1, "channel past NUM_CH");
+  wr(16'(RDM_COMMAND), 32'h0000_0300, 1'b1, "both COMMIT and FLUSH");
+  wr(16'(RDM_COMMAND), 32'h0000_0000, 1'b1, "neither COMMIT nor FLUSH");
+  rd_expect(16'(RDM_IRQ_STATUS), RDM_IRQ_COMMIT_REFUSED, "COMMIT_REFUSED after refused commands");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+  rd_expect(16'(RDM_COMMAND), 32'h0, "COMMAND reads zero");
+  // shadow words store every bit
+  wr(ch_reg(NUM_CH - 1, RDM_SH_POST_HI), 32'hA5A5_5A5A);
+  rd_expect(ch_reg(NUM_CH - 1, RDM_SH_POST_HI), 32'hA5A5_5A5A, "shadow read back");
+endtask
+
+// BANKS
+task automatic case_first_cycle_coef();
+  logic [31:0] data;
+  wr(coef_reg(0, 5), 32'h0002_0001, 1'b0, "coefficient write in the first cycle after reset");
+  rd(coef_reg(0, 5), data);
+  check(data == 32'hFFFE_0001, $sformatf("coefficient read back %h, expected sign-extended FFFE0001", data));
+endtask
+
+task automatic case_bank_locks();
+  wr(coef_reg(1, 0), 32'h100, 1'b1, "bank named by active sets");
+  wr(coef_reg(5, 0), 32'h100, 1'b0, "free bank");
+  wr(ch_reg(0, RDM_SH_CTRL), mirror[0][0] & ~RDM_SH_CTRL_BANK_MASK | (32'd5 << RDM_SH_CTRL_BANK_SHIFT));
+  wr(coef_reg(5, 1), 32'h100, 1'b1, "bank named by a shadow set");
+  wr(ch_reg(0, RDM_SH_CTRL), mirror[0][0]);
+  wr(coef_reg(5, 1), 32'h100, 1'b0, "bank no longer named");
+endtask
+
+// ADMISSION
+task automatic case_admission();
+  logic [31:0] data;
+  for (int ch = 0; ch < NUM_CH - 1; ch++) begin
+    write_set(ch, 1'b1, RDM_RATE_4800, 1, 15);
+    apply_and_wait(ch);
+    rd_expect(ch_reg(ch, RDM_CH_RESTART_STAMP), inject_stamp[ch] + 1, "RESTART_STAMP");
+    rd_expect(ch_reg(ch, RDM_CH_QUOTA), 32'd16, "QUOTA");
+  end
+  wait_cycles(3 * NUM_CH);
+  rd_expect(16'(RDM_RATE_USED), 32'd14, "RATE_USED with seven channels");
+  rd_expect(16'(RDM_PAGES_USED), 32'd112, "PAGES_USED with seven channels");
+
+  // one over the rate budget, then one over the pool
+  write_set(NUM_CH - 1, 1'b1, RDM_RATE_9600, 1, 15);
+  command(NUM_CH - 1, 1'b0, 1'b1, "rate one unit over");
+  write_set(NUM_CH - 1, 1'b1, RDM_RATE_4800, 1, 16);
+  check(quota_of(16, 16, 16) == 17, "quota formula");
+  command(NUM_CH - 1, 1'b0, 1'b1, "pages one over");
+  write_set(NUM_CH - 1, 1'b1, RDM_RATE_4800, 1, 15, 4, 4, 16, 2);
+  command(NUM_CH - 1, 1'b1, 1'b1, "R·C below L_post + W");
+  write_set(NUM_CH - 1, 1'b1, RDM_RATE_4800, 1, 15, 16, 16, 7, 2);
+  command(NUM_CH - 1, 1'b0, 1'b1, "postamble shorter than 8");
+  write_set(NUM_CH - 1, 1'b1, 3, 1, 15);
+  command(NUM_CH - 1, 1'b0, 1'b1, "rate field 3");
+  write_set(NUM_CH - 1, 1'b1, RDM_RATE_4800, 1, 15);
+  wr(ch_reg(NUM_CH - 1, RDM_SH_FADE_THR), 32'd6000);
+  mirror[NUM_CH - 1][3] = 32'd6000;
+  command(NUM_CH - 1, 1'b0, 1'b1, "fade threshold above detect threshold");
+  rd_expect(ch_reg(NUM_CH - 1, RDM_CH_STATE), 32'h0, "refused commands leave the state");
+
+  // exactly at both limits
+  write_set(NUM_CH - 1, 1'b1, RDM_RATE_4800, 1, 15);
+  apply_and_wait(NUM_CH - 1);
+  wait_cycles(3 * NUM_CH);
+  rd_expect(16'(RDM_RATE_USED), 32'(RATE_BUDGET), "RATE_USED at the budget");
+  rd_expect(16'(RDM_PAGES_USED), 32'(POOL_PAGES), "PAGES_USED at the pool");
+  rd(16'(RDM_IRQ_STATUS), data);
+  check((data & RDM_IRQ_COMMIT_REFUSED) != 0 && (data & RDM_IRQ_APPLY_DONE) != 0, "refused and done causes");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
+// APPLY PATHS
+task automatic report_after(int unsigned ch, int signed back);
+  int unsigned stamp;
+  @(negedge clk);
+  while (sched.sample_valid) @(negedge clk);
+  stamp = tb_count - back;
+  expect_flush[ch] = 1'b0;
+  expect_valid[ch] = 1'b1;
+  expect_inject[ch] = (tb_count > stamp + D_APPLY) ? tb_count : stamp + D_APPLY;
+  park_report(ch, stamp);
+  park_stamp_sent[ch] = stamp;
+endtask
+
+task automatic case_apply_paths();
+  logic [31:0] data;
+
+  // commit on an enabled channel: park report, then n_p + D_APPLY
+  commit_expect(1, 1'b0, 1'b1);
+  rd_expect(ch_reg(1, RDM_CH_STATE), 32'h10 | (32'd1 << 5) | (32'd1 << 8) | RDM_APPLY_WAIT_IDLE, "WAIT_IDLE");
+  check(park.req[1] && park.commit_stamp[1] == STAMP_W'(last_command_stamp), "park request and stamp");
+  wr(ch_reg(1, RDM_SH_FREQ), 32'h55, 1'b1, "shadow write in WAIT_IDLE");
+  command(1, 1'b0, 1'b1, "commit in WAIT_IDLE");
+  rd_expect(16'(RDM_APPLY_BUSY_LO), 32'h2, "APPLY_BUSY_LO");
+  wait_cycles(5 * spacing);
+  report_after(1, 3);
+  rd_expect(ch_reg(1, RDM_CH_STATE) , 32'h10 | (32'd1 << 5) | (32'd1 << 8) | RDM_APPLY_WAIT_INJECT, "WAIT_INJECT");
+  command(1, 1'b1, 1'b1, "flush in WAIT_INJECT");
+  wr(ch_reg(1, RDM_SH_FREQ), 32'h55, 1'b1, "shadow write in WAIT_INJECT");
+  wait_state(1, RDM_APPLY_IDLE);
+  rd_expect(ch_reg(1, RDM_CH_PARK_STAMP), park_stamp_sent[1], "PARK_STAMP");
+  rd_expect(ch_reg(1, RDM_CH_RESTART_STAMP), park_stamp_sent[1] + D_APPLY + 1, "RESTART_STAMP after park");
+
+  // late report: INTERNAL_OVERFLOW and the next sample
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+  commit_expect(2, 1'b0, 1'b1);
+  wait_cycles((D_APPLY + 8) * spacing);
+  report_after(2, D_APPLY + 4);
+  wait_state(2, RDM_APPLY_IDLE);
+  rd(16'(RDM_IRQ_STATUS), data);
+  check((data & RDM_IRQ_INTERNAL_OVERFLOW) != 0, "late report sets INTERNAL_OVERFLOW");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+
+  // flush in WAIT_IDLE replaces the commit, and a later report is ignored
+  commit_expect(3, 1'b0, 1'b1);
+  wait_cycles(3 * spacing);
+  commit_expect(3, 1'b1, 1'b1);
+  park_report(3, tb_count);
+  wait_state(3, RDM_APPLY_IDLE);
+  rd_expect(ch_reg(3, RDM_CH_PARK_STAMP), 32'h0, "PARK_STAMP after an ignored report");
+  rd_expect(ch_reg(3, RDM_CH_RESTART_STAMP), inject_stamp[3] + 1, "RESTART_STAMP after flush");
+
+  // IN_FLIGHT refuses everything
+  items_hold = 1'b1;
+  commit_expect(4, 1'b1, 1'b1);
+  while (expect_valid[4]) @(posedge clk);
+  rd(ch_reg(4, RDM_CH_STATE), data);
+  check((data & RDM_CH_STATE_APPLY_MASK) == RDM_APPLY_IN_FLIGHT, "IN_FLIGHT while the marker is held");
+  command(4, 1'b1, 1'b1, "flush in IN_FLIGHT");
+  command(4, 1'b0, 1'b1, "commit in IN_FLIGHT");
+  wr(ch_reg(4, RDM_SH_CTRL), mirror[4][0], 1'b1, "shadow write in IN_FLIGHT");
+  items_hold = 1'b0;
+  wait_state(4, RDM_APPLY_IDLE);
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
+// OUTPUT WITH A LIVE SINK
+task automatic case_live_sink(int unsigned bursts, int unsigned percent);
+  int unsigned delivered_before = board.delivered;
+  ready_percent = percent;
+  item_gap      = 2;
+  send_interleaved(bursts, 300, NUM_CH);
+  wait_drained();
+  board.flush_remaining();
+  check(board.skipped == 0, $sformatf("%0d bursts dropped with a live sink", board.skipped));
+  check(board.delivered - delivered_before == bursts, $sformatf("%0d of %0d bursts delivered", board.delivered - delivered_before,
+                                                      bursts));
+  item_gap = 0;
+endtask
+
+// STALLED SINK, DROPS AND HELD PAGES
+task automatic case_stall();
+  logic [31:0] data;
+  sink_hold = 1'b1;
+  for (int burst = 0; burst < 4; burst++) begin
+    send_burst(0, 1264, 0);
+  end
+  send_burst(1, 40, 1);
+  wait_items_done();
+  check(drops_on[0] == 1 && drops_seen == 1, $sformatf("drops %0d on channel 0, %0d in all", drops_on[0], drops_seen));
+  rd_expect(ch_reg(0, RDM_CH_QUOTA), (32'd15 << 16) | 32'd16, "QUOTA with 15 pages held");
+  rd_expect(16'(RDM_DROP_COUNT), 32'd1, "DROP_COUNT");
+  rd(16'(RDM_IRQ_STATUS), data);
+  check((data & RDM_IRQ_BURST_DROPPED) != 0, "BURST_DROPPED set");
+
+  // shrink channel 0 below what it holds: it is still charged its held pages
+  write_set(0, 1'b1, RDM_RATE_4800, 1, 1);
+  commit_expect(0, 1'b0, 1'b1);
+  wait_cycles(2 * spacing);
+  report_after(0, 1);
+  wait_state(0, RDM_APPLY_IDLE);
+  wait_cycles(3 * NUM_CH);
+  rd_expect(16'(RDM_PAGES_USED), 32'(POOL_PAGES - 16 + 15), "PAGES_USED charges held pages");
+  write_set(1, 1'b1, RDM_RATE_4800, 1, 17);
+  command(1, 1'b0, 1'b1, "pool one over with held pages charged");
+  write_set(1, 1'b1, RDM_RATE_4800, 1, 15);
+
+  // the drop flag survives a flush
+  commit_expect(0, 1'b1, 1'b1);
+  wait_state(0, RDM_APPLY_IDLE);
+  sink_hold     = 1'b0;
+  ready_percent = 70;
+  wait_drained();
+  rd_expect(ch_reg(0, RDM_CH_QUOTA), 32'd3, "QUOTA after the drain");
+  send_burst(0, 20, 3);
+  wait_drained();
+  board.flush_remaining();
+  check(board.skipped == 1 && board.skipped_on[0] == 1,
+        $sformatf("%0d bursts missing, %0d on channel 0, expected the one dropped", board.skipped, board.skipped_on[0]));
+  check(board.errors == 0, "scoreboard clean after the stall");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+  wr(16'(RDM_DROP_COUNT), 32'h0);
+  rd_expect(16'(RDM_DROP_COUNT), 32'h0, "DROP_COUNT cleared");
+endtask
+
+// COUNTERS
+task automatic case_counters();
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    rd_expect(ch_reg(ch, RDM_CH_BURST_COUNT), board.delivered_on[ch], "BURST_COUNT");
+    rd_expect(ch_reg(ch, RDM_CH_FALSE_ALARMS), board.false_alarms_on[ch], "FALSE_ALARMS");
+  end
+  for (int count = 0; count < 3; count++) begin
+    fade_event(2);
+  end
+  fade_event(5);
+  wait_cycles(4);
+  rd_expect(ch_reg(2, RDM_CH_FADE_ONSETS), 32'd3, "FADE_ONSETS");
+  rd_expect(ch_reg(5, RDM_CH_FADE_ONSETS), 32'd1, "FADE_ONSETS");
+
+  // read meets an increment: the read returns the count before it
+  event_in_first_cycle = 1'b1;
+  event_ch             = 2;
+  rd_expect(ch_reg(2, RDM_CH_FADE_ONSETS), 32'd3, "read against an increment");
+  rd_expect(ch_reg(2, RDM_CH_FADE_ONSETS), 32'd4, "count after the increment");
+
+  // clear meets an increment: the count becomes 1
+  event_in_first_cycle = 1'b1;
+  wr(ch_reg(2, RDM_CH_FADE_ONSETS), 32'h0);
+  rd_expect(ch_reg(2, RDM_CH_FADE_ONSETS), 32'd1, "clear against an increment");
+  wr(ch_reg(5, RDM_CH_FADE_ONSETS), 32'h0);
+  rd_expect(ch_reg(5, RDM_CH_FADE_ONSETS), 32'd0, "cleared");
+  wr(ch_reg(0, RDM_CH_BURST_COUNT), 32'h0);
+  rd_expect(ch_reg(0, RDM_CH_BURST_COUNT), 32'd0, "BURST_COUNT cleared");
+
+  // the same rules on a global counter
+  rd_expect(16'(RDM_OVERRUN_COUNT), 32'd2, "OVERRUN_COUNT from the two pulses");
+  event_in_first_cycle = 1'b1;
+  rd_expect(16'(RDM_OVERRUN_COUNT), 32'd2, "global read against an increment");
+  rd_expect(16'(RDM_OVERRUN_COUNT), 32'd3, "global count after the increment");
+  event_in_first_cycle = 1'b1;
+  wr(16'(RDM_OVERRUN_COUNT), 32'h0);
+  rd_expect(16'(RDM_OVERRUN_COUNT), 32'd1, "global clear against an increment");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
+// INTERRUPT
+task automatic raise(int unsigned cause);
+  case (cause)
+    IRQ_APPLY_DONE: begin
+      commit_expect(6, 1'b1, 1'b1);
+      wait_state(6, RDM_APPLY_IDLE);
+    end
+    IRQ_COMMIT_REFUSED: wr(16'(RDM_COMMAND), 32'h0, 1'b1, "refused for irq");
+    IRQ_BURST_DROPPED: begin
+      sink_hold = 1'b1;
+      send_burst(0, 800, 0);
+      wait_items_done();
+      sink_hold = 1'b0;
+      wait_drained();
+      board.flush_remaining();
+    end
+    IRQ_INPUT_OVERRUN: begin
+      @(posedge clk);
+      #1 sched.overrun = 1'b1;
+      @(posedge clk);
+      #1 sched.overrun = 1'b0;
+    end
+    default: begin
+      @(posedge clk);
+      #1 unit_overflow = 7'h40;
+      @(posedge clk);
+      #1 unit_overflow = 7'h00;
+    end
+  endcase
+  wait_cycles(2);
+endtask
+
+task automatic case_irq();
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+  for (int cause = 0; cause < IRQ_W; cause++) begin
+    logic [31:0] bit_mask = 32'd1 << cause;
+    wr(16'(RDM_IRQ_ENABLE), RDM_IRQ_ALL & ~bit_mask);
+    raise(cause);
+    rd_expect(16'(RDM_IRQ_STATUS), bit_mask, $sformatf("cause %0d set", cause));
+    check(!irq, $sformatf("irq with cause %0d masked", cause));
+    wr(16'(RDM_IRQ_ENABLE), bit_mask);
+    wait_cycles(1);
+    check(irq, $sformatf("irq low with cause %0d enabled", cause));
+    wr(16'(RDM_IRQ_STATUS), bit_mask);
+    wait_cycles(1);
+    check(!irq, $sformatf("irq high after cause %0d cleared", cause));
+    raise(cause);
+    check(irq, $sformatf("irq low after cause %0d raised again", cause));
+    wr(16'(RDM_IRQ_STATUS), bit_mask);
+  end
+  wr(16'(RDM_IRQ_ENABLE), 32'h0);
+endtask
+
+// RESET UNDER TRAFFIC
+task automatic case_reset_in_traffic();
+  ready_percent = 50;
+  send_interleaved(20, 200, NUM_CH);
+  wait_cycles(400);
+  do_reset(4);
+  delivered_total += board.delivered;
+  board.clear();
+  drops_seen = 0;
+  rd_expect(16'(RDM_SAMPLE_COUNT), 32'h0, "SAMPLE_COUNT right after reset");
+  rd_expect(16'(RDM_IRQ_STATUS), 32'h0, "IRQ_STATUS after reset");
+  rd_expect(ch_reg(3, RDM_CH_STATE), 32'h0, "STATE after reset");
+  rd_expect(ch_reg(3, RDM_CH_QUOTA), 32'h0, "QUOTA after reset");
+  // every channel is disabled again, so a burst has no quota and is dropped whole
+  send_burst(3, 10, 0);
+  wait_items_done();
+  check(drops_seen == 1 && !m_axis_tvalid, "burst on a disabled channel after reset");
+endtask
+
+// SEQUENCE
+initial begin
+  int unsigned run_seed;
+  if (!$value$plusargs("seed=%d", run_seed)) begin
+    run_seed = 1;
+  end
+  void'($urandom(run_seed));
+  do_reset(5);
+  case_first_cycle_coef();
+  case_reset_values();
+  case_apb_errors();
+  samples_on = 1'b1;
+  case_admission();
+  case_bank_locks();
+  case_apply_paths();
+  case_live_sink(60, 60);
+  case_live_sink(40, 100);
+  case_stall();
+  case_counters();
+  case_irq();
+  case_reset_in_traffic();
+  check(apb_max_wait < 256, $sformatf("longest APB wait %0d cycles", apb_max_wait));
+  check(loads_checked > 0, "no shadow loads checked");
+  check(board.errors == 0, $sformatf("%0d scoreboard errors", board.errors));
+  $display("tb_ctrl_out: %0d checks, %0d errors, %0d injections, %0d shadow loads, %0d bursts delivered",
+           checks, errors, injections, loads_checked, delivered_total + board.delivered);
+  if (errors == 0 && board.errors == 0) begin
+    $display("TEST PASSED");
+  end else begin
+    $error("TEST FAILED");
+  end
+  $finish;
+end

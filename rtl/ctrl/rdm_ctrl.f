@@ -1,0 +1,5 @@
+rtl/ctrl/rdm_ctrl_shadow.sv
+rtl/ctrl/rdm_ctrl_count.sv
+rtl/ctrl/rdm_ctrl_admit.sv
+rtl/ctrl/rdm_ctrl_apply.sv
+rtl/ctrl/rdm_ctrl.sv

@@ -1,0 +1,2 @@
+rtl/out/rdm_out_chk.sv
+rtl/out/rdm_out_bind.sv
