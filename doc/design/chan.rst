@@ -1,0 +1,197 @@
+Channelizer (CHAN)
+==================
+
+The channelizer is three pipelines joined by one queue. The sweep sequencer
+turns each accepted input sample into one slot per channel in the sweep. The
+slot pipeline runs the NCO, the CORDIC mixer and the CIC integrators in every
+slot, and the CIC combs in the slots that complete a decimation period. Its
+results wait in the FIR queue, and the FIR takes them one at a time and sends
+4-sps samples and APPLY markers to PWR.
+
+Sweep
+-----
+
+The input port is registered, so a sample is accepted (``sample_valid``) or
+dropped (``overrun``) in the cycle after ``s_axis_tvalid``. The sample is
+dropped while the sequencer is busy, which is from the acceptance of the
+previous sample until its last slot has issued.
+
+In the cycle after acceptance the sequencer latches ``active_en |
+inject_due`` as the sweep list, together with ``active_en`` and the flush
+bits. Each cycle it issues the lowest channel left in the list. The slot
+register drives ``inject_valid`` for a channel with an injection due, and the
+slot pipeline reads the channel's ``pend_*`` fields in that same cycle.
+
+Two slots of one channel must be at least ``REUSE_GAP`` = 5 issue cycles apart,
+because the integrators are written back 4 cycles after they are read. Within a
+sweep the channels differ. Across sweeps the first slot of a sweep waits until
+5 cycles have passed since the last slot of the sweep before. At any spacing
+of at least S_min the gap is at least 17 cycles, so the wait only happens in
+the overrun range.
+
+Slot pipeline
+-------------
+
+=========  ==========================================================
+stage      work
+=========  ==========================================================
+P1         slot register, NCO context read, ``inject_valid``
+P2         NCO update and ``pend_*`` fields, quadrant mapping
+P3..P11    CORDIC, two rotation steps a stage
+C0         mixer output rounded, integrator read
+C2         integrator data, stages 1 and 2
+C3         stages 3 and 4
+C4         integrator write-back, comb data, combs 1 and 2
+C5         combs 3 and 4
+C6         comb write-back, rounding R(c4, 14)
+C7         FIR queue push
+=========  ==========================================================
+
+The comb context is read at C2, only in slots that complete a period. In a
+marker slot the sample is first processed under the old set, and the
+integrators, the comb delays and the decimation phase are then written as zero.
+The phase is kept (advanced by the old frequency word) only when an enabled
+channel stays enabled, and it starts at zero otherwise.
+
+The marker rides in the same queue entry as the CIC output of its slot, if
+there is one, so the queue takes at most one entry a cycle. The entry holds
+the new rate and bank, which the FIR loads when it takes the marker.
+
+FIR
+---
+
+The FIR takes one queue entry a cycle. It reads the channel's FIR context in
+the take cycle and, in the next cycle, writes the CIC output into the even or
+odd delay-line bank at ring index ``wp`` and updates the context. A context
+read that meets the previous entry's write is served from a forwarding
+register, so back-to-back entries of one channel are correct.
+
+An entry whose CIC output completes a decimation period starts a job of 32
+beats. Beat p reads the coefficient pair {bank, p} and taps 2p and 2p+1 from
+the two banks at ring indices wp − 2p and wp − 2p − 1, one of which is always
+even. Taps past the channel's fill are replaced by zero, so a restarted
+channel sees an empty line without clearing it. The products are registered,
+summed in pairs and accumulated into 40 bits, and the result is rounded and
+saturated to 16 bits. A marker adds one beat after the job, so the APPLY item
+leaves after the last DATA item of the old set.
+
+The next entry is taken in the cycle of the job's last beat, so a job costs 33
+cycles and an entry without an output costs one. Delay-line writes and reads
+never fall in the same cycle.
+
+Coefficient port
+----------------
+
+Host accesses use cycles in which the FIR issues no beat. The FIR has
+priority, and a job leaves at least one free cycle every 33, so a host access
+waits at most 33 cycles. The host holds ``req`` until ``ack``. A write is
+acknowledged in the cycle after it is done and a read three cycles after it
+is issued, with ``rdata``. A request seen in the cycle after an ack is
+ignored, because it belongs to the access just finished.
+
+Context stores
+--------------
+
+========================  ===============================  =========================
+store                     size (48 channels)               access
+========================  ===============================  =========================
+NCO                       48 × 67 bits (phase, frequency,   read P1, write P3
+                          decimation phase), flops
+CIC integrators           48 × 240 bits, SRAM               read C0, write C4
+CIC comb delays           48 × 240 bits, SRAM               read C2, write C6
+FIR context               48 × 12 bits (wp, full, rate,     read at take, write
+                          bank), flops                      one cycle later
+delay line, even and odd  2 × 1,536 × 32 bits, SRAM         one write per entry,
+                                                            two reads per beat
+coefficients              256 × 36 bits, SRAM               one access a cycle
+FIR queue                 256 × 62 bits, SRAM               one push, one read
+output queue              4 × 56 bits, flops                one push, one read
+========================  ===============================  =========================
+
+Queues
+------
+
+The FIR queue depth is the next power of two above
+``NUM_CH·(1 + ceil(34·NUM_CH / (8·(NUM_CH + 16))))``. The worst case is every
+channel restarted on one sample, so that all CIC outputs land in one sweep and
+each starts a job. That batch costs 34·NUM_CH cycles, and while it runs a new
+batch of NUM_CH entries arrives every 8 samples at a spacing of at least
+NUM_CH + 16 cycles. Each queue also holds three prefetched entries.
+
+=========  =====  ==============  ======  ===============================
+build      N      bound (entries)  depth   measured peak
+=========  =====  ==============  ======  ===============================
+large      48     240             256     144 (48 channels at 2,400 sym/s,
+                                          S = 64)
+small      8      24              32      not run
+=========  =====  ==============  ======  ===============================
+
+The bound assumes that PWR takes each item within a few cycles. A stall of PWR
+holds the FIR, and the 16 spare entries of the large build cover about 170
+stalled cycles at the worst-case arrival rate.
+
+The output queue needs no derivation, because the FIR starts an entry only
+when the output queue has room for the two items it can produce.
+
+Overflow of either queue pulses ``overflow``, and the bound checker asserts
+that it never happens.
+
+Latency
+-------
+
+The latency from the acceptance of a sample to the CHAN to PWR item stamped
+with it is:
+
+* up to NUM_CH + 3 cycles to the sample's slot;
+* 18 cycles through the slot pipeline and 4 through the queue;
+* the jobs ahead of it in the queue, at most 33·(NUM_CH − 1) cycles when every
+  channel's output lands in one sweep;
+* 35 cycles for its own job, 6 through the MAC pipeline and 4 through the
+  output queue.
+
+That is at most 34·NUM_CH + 37 cycles, 1,669 cycles for 48 channels
+(26 samples at S_min = 64) and 309 cycles for 8 channels. The testbench
+measured 1,620 cycles in the aligned cases of 48 channels.
+This share of D_APPLY is large. It is about 80% of the 32·S_min cycles that
+the specification allows for the whole chain to the framer at S_min = 64.
+
+Settled here
+------------
+
+These points are not fixed by the specification and were settled in this unit.
+
+* The input port is registered, and acceptance is one cycle after
+  ``s_axis_tvalid``.
+* The first slot of a sweep waits for ``REUSE_GAP`` after the previous sweep.
+* A marker shares the queue entry of its slot's CIC output.
+* Coefficient words hold tap 2p in bits [17:0] and tap 2p + 1 in bits [35:18].
+* The coefficient handshake and the ignored request after an ack, as above.
+
+Verification
+------------
+
+The testbench (dv/tb/chan) plays control on the scheduling interface and
+drives the coefficient port and a sink with random ready. It compares every
+mixer output, every CIC output and every item on the output link with a
+behavioural model written from the specification, and in vector mode also
+with the bit-exact model's files.
+
+=============================  ==================================================
+case                           covers
+=============================  ==================================================
+rates                          all three rates, a bank of large taps that saturates
+live apply                     frequency change on a live channel, flush with a
+                               change of rate, disable and re-enable, a marker for
+                               a disabled channel, two markers in one sweep
+coefficients under traffic     host writes and reads of free banks during FIR
+                               traffic, writes that wait for the FIR, a later
+                               apply to the rewritten bank
+overrun                        spacing of 4 cycles, overruns and the reuse gap
+reset in traffic               reset mid-run, a sample and a coefficient read in
+                               the first cycle after it
+aligned                        48 channels restarted on one sample at 2,400
+                               (S = 64) and 4,800 sym/s (S = 100)
+random                         random enables, applies, flushes and disables
+vectors                        the bit-exact model's rate, mixed, aligned,
+                               frequency change and enable cases
+=============================  ==================================================

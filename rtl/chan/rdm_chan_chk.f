@@ -1,0 +1,2 @@
+rtl/chan/rdm_chan_chk.sv
+rtl/chan/rdm_chan_bind.sv
