@@ -68,8 +68,9 @@ operators are used throughout and are exact definitions for the model.
 Samples and stamps
 ------------------
 
-A sample is accepted when ``s_axis_tvalid`` is high and the channelizer is not
-still issuing the previous sweep (see Input overrun). The 32-bit sample counter
+A sample is accepted in the cycle after ``s_axis_tvalid`` is high, because
+the input is registered, unless the channelizer is still issuing the previous
+sweep (see Input overrun). The 32-bit sample counter
 counts accepted samples from zero after reset and wraps. The stamp of an
 accepted sample is the counter value in the cycle it is accepted, and the
 counter then increments. Items on every internal link carry the low 16 bits of
@@ -356,8 +357,10 @@ Doppler and differential detector (DDET)
 For symbol j with points x− and x+, ``present``, level exponent e and mode:
 
 1. Data stripping: z = x+·conj(x−) (37 bits signed a rail).
-2. Averaging while ``present`` is high: ``Z += (z − Z) >>> 4`` (40 bits signed
-   a rail), holding while it is low. In acquisition mode Z clears before the
+2. Averaging while ``present`` is high: ``Z += (z − Z) >>> 6`` (40 bits signed
+   a rail), holding while it is low. The long average is worth about 2 dB
+   against 16 symbols at the BER target, and the clear below keeps it from
+   holding a previous burst's offset. In acquisition mode Z clears before the
    update when ``present`` rises (high on this symbol, low on the channel's
    previous symbol). The previous symbol's ``present`` is low after a
    restart.
@@ -402,8 +405,10 @@ symbol k::
        taken from symbol k − L + 1 + i
    A = sum over i of |I| + |Q| of the same symbols
 
-The pattern is detected when C > 0 and 16·C >= THR·A, where THR (0 to 16) is
-the channel's threshold in sixteenths. Symbols before the restart count as
+The pattern is detected when C > 0, 16·C >= THR·A and A >= 8·L, where THR (0
+to 16) is the channel's threshold in sixteenths. A nominal symbol has
+|I| + |Q| between 18 and 50, so the floor on A only rejects windows that are
+nearly empty, such as the zeros after a restart or digital silence. Symbols before the restart count as
 zero. Sync detection also needs the symbol's ``present`` and at least L_sync
 symbols consumed since the restart, so a window that is mostly the zeros of a
 restart cannot fire on one or two noisy symbols. Postamble detection
@@ -523,7 +528,7 @@ IN_FLIGHT          the output retires the marker                         IDLE
 =================  ====================================================  ==============
 
 The injection sample is n_p + D_APPLY after a park report, with
-D_APPLY = 64 samples, and n_c after a flush or a commit on a disabled
+D_APPLY = 128 samples, and n_c after a flush or a commit on a disabled
 channel. The channel's marker issues in its own slot of the sweep of that
 sample, with no arbitration across channels. A park report that arrives when
 the injection sample has already been accepted sets ``INTERNAL_OVERFLOW``
@@ -533,11 +538,13 @@ D_APPLY must exceed the latency from accepting a sample to the framer's report
 of a symbol stamped with it. Every unit design note bounds its own share of
 that latency at the minimum spacing, and the shares run in parallel where the
 units overlap. The longest chain is the aligned case, where every channel's
-symbol reaches the detector in one sweep; the detector then sets the pace at
-about 81 cycles a symbol, and the last report comes about 40 samples after its
-sample at S = 100, inside the 64 samples of D_APPLY.
+symbol reaches the detector in one sweep. The channelizer's FIR then needs up
+to 1,669 cycles for 48 outputs and the detector sets the pace at about 81
+cycles a symbol, so the last report comes about 4,000 cycles after its
+sample. At S_min = 64 (48 channels at 2,400 sym/s) that is about 63 samples,
+and D_APPLY = 128 keeps a margin of two.
 
-A park report reaches control within 64 samples of n_p (see D_APPLY), but
+A park report reaches control within D_APPLY samples of n_p, but
 the time from injection to retirement depends on the queues behind the
 channel. A host must therefore read APPLY_BUSY (or wait for APPLY_DONE)
 before it writes the shadow set of a channel again. A command or shadow

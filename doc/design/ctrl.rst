@@ -55,7 +55,7 @@ channel, goes to WAIT_INJECT with no samples left to wait, so the marker is
 due at sample n_c. A commit on an enabled channel raises ``park.req`` and
 waits for the framer's report.
 
-A park report of stamp n_p gives the distance d = n_p + 64 − s modulo 2^16,
+A park report of stamp n_p gives the distance d = n_p + D_APPLY − s modulo 2^16,
 where s is the low half of the sample count in the report cycle. The channel
 then waits for d further accepted samples (d − 1 if a sample is accepted in
 the report cycle). A distance that is negative as a 16-bit number means the

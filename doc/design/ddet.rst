@@ -52,6 +52,6 @@ recovery is never held up by the detector for longer than the drain.
 
 The output queue holds 4 items and a symbol is taken only when it has a free
 slot. The unit's share of the D_APPLY latency is the queue drain, at most
-3,888 cycles at S = 100, which is 39 samples of the 64. The detector is the
+3,888 cycles at S = 100, which is 39 samples of the 128. The detector is the
 slowest stage in the aligned case, so the units around it overlap with its
 drain rather than add to it.

@@ -37,11 +37,11 @@ package rdm_pkg;
   localparam int unsigned RAD_K       = 4;   // radiometer leak shift
   localparam int unsigned TW_K        = 5;   // timing wave and power average leak shift
   localparam int unsigned VOTE_SHIFT  = 3;   // vote only when |W|1 >= P >> VOTE_SHIFT
-  localparam int unsigned DOP_K       = 4;   // Doppler average leak shift
+  localparam int unsigned DOP_K       = 6;   // Doppler average leak shift
   localparam int unsigned NORM_C      = 1;   // soft normalization offset
   localparam int unsigned DET_PRE_W   = 12;  // saturated width before residual rotation
   localparam int unsigned F_DELAY     = 4;   // burst-state feedback delay in symbols
-  localparam int unsigned D_APPLY     = 64;  // injection delay after the park symbol, samples
+  localparam int unsigned D_APPLY     = 128; // injection delay after the park symbol, samples
   localparam int unsigned PAGE_WORDS  = 16;
   localparam int unsigned SYNC_MAX    = 32;
   localparam int unsigned POST_WIN_MAX = 4;
