@@ -1,0 +1,181 @@
+Timing recovery (TIM)
+=====================
+
+Timing recovery is one in-order pipeline of seven stages shared by every
+channel. Each 4-sps sample reads its channel's context, updates the timing
+wave and the sample history, and, when it completes a symbol, runs four Farrow
+interpolators and the phase detector and loop. Every stage moves on one
+enable (``advance``), so a stall holds the whole pipeline. A two-entry output
+queue sits behind it and drains on its own, so that the detector's ready never
+reaches the pipeline enable.
+
+Pipeline
+--------
+
+=====  ==================================================================
+stage  work
+=====  ==================================================================
+S0     accept, interlock, read of both context RAMs
+S1     item register, I² and Q² (one multiplier pair)
+S2     registered context, history write back, emission test, framer
+       feedback test, Farrow coefficients
+S3     (I² + Q²) >> 2 registered, W and P update, Horner step 1
+S4     E products Im(W)·COS and Re(W)·SIN, vote gate, Horner step 2
+S5     E sum and vote, Horner step 3 and rounding
+S6     loop update, output queue push
+S7     loop context write back
+=====  ==================================================================
+
+The position is kept relative to the current sample. The context holds
+``tau`` (pos mod 32) and ``skip``, the number of samples still to pass before
+the next symbol. A restart sets ``tau`` = 0 and ``skip`` = 7, which is pos = 32.
+A sample with ``skip`` = 0 emits a symbol, after which
+``skip`` = floor((mu + 32 + delta) / 8) − 1 and ``tau`` = ``tau`` + delta mod
+32. Every other sample decrements ``skip``.
+
+The two ISI-free points come from the five previous samples in the history and
+the current one. With x(n) the current sample, x− uses x(n−5) to x(n−2) and x+
+uses x(n−3) to x(n). The four interpolators (I and Q of each point) share the
+fraction mu = ``tau`` mod 8. The multiplies by mu are three-term shift-and-add
+sums.
+
+COS and SIN come from one quarter-wave table of nine hand-written entries,
+round(4096·cos(2πr/32)) for r = 0 to 8, with SIN[t] = COS[t − 8].
+
+Context stores
+--------------
+
+Both stores are one-port RAMs behind ``rdm_ram_1p``. The large build maps each
+onto three 64×64 macros, and the small build onto flops.
+
+=========  =============  ========================================================
+store      size (bits)    contents
+=========  =============  ========================================================
+history    NUM_CH × 163   samples x(n−1) to x(n−5), n mod 4, previous ``present``
+loop       NUM_CH × 169   W (2 × 32), P (32), tau, skip, mode of the last symbol,
+                          vote counter (11, signed), N (10), fade counter (6),
+                          ``present`` of the last symbol, symbol count (8), j >= F
+                          flag, ACQ_STEP, N_TRACK, N_MAX, FADE_STEP
+=========  =============  ========================================================
+
+The history is written back from S2 and the loop context from S7. A read
+therefore waits for any cycle in which S2 or S7 holds an item, and the unit
+accepts an item at least every 3 cycles. A channel has at most one item in
+flight: an item is not accepted while an item of its channel is in S1 to S7.
+Its context read therefore sees the previous write back without forwarding,
+and back-to-back samples of one channel take 8 cycles each.
+
+Reset clears the stage valid bits, the marker load state, the epoch bits and
+the output queue. The context RAMs are not reset. A channel's context is
+written whole by its APPLY marker.
+
+Framer feedback
+---------------
+
+TIM keeps one epoch bit per channel in flops, reset to 0 and toggled when the
+channel's marker passes S2. The framer's epoch, consumed count and history of
+the S2 channel are registered each cycle together with the channel number they
+belong to. A symbol j >= F in S2 waits (``fb_wait``) until the registered
+values are for its channel, the epochs are equal and
+j − consumed (mod 256) < F. Its mode is then bit F − 1 − (j − consumed) of the
+history. Values one cycle old are safe, because within an epoch the consumed
+count only grows and the history bits of consumed symbols never change.
+
+The stall cannot deadlock. The item that emitted symbol j − F has left S7
+before the waiting item was accepted, so that symbol is already in the output
+queue or downstream. The queue drains whatever the pipeline does, and the
+detector and framer do not depend on TIM's input side. If the framer has not
+yet taken this channel's APPLY marker, the marker is ahead of symbol j − F and
+arrives first. The stall lasts at most the time symbol j − F needs to leave the
+queue (two detector handshakes) and be consumed by the framer, so it is bounded
+by the detector's and framer's own latency.
+
+In an admitted configuration the stall does not occur. Symbols j − F and j are
+at least 12 4-sps samples apart, which is at least 192 input samples, while
+the whole path from the channelizer to the framer's report stays below 32
+input samples (see the specification, Control). The feedback stall is
+therefore only seen when a testbench bunches one channel's samples.
+
+APPLY markers
+-------------
+
+A marker waits at the input while the shadow read runs. The request for
+SH_TIMING of its channel is raised in the cycle after the marker appears, held
+until ``gnt``, and the data is taken on ``rvalid``. The marker then enters the
+pipeline and behaves as follows.
+
+* S2 writes a zero history and toggles the channel's epoch bit.
+* S6 pushes the marker to the output queue. Its header is forwarded unchanged,
+  and every data field, ``present``, ``level`` and ``track`` are zero.
+* S7 writes the cleared loop context: W = P = 0, tau = 0, skip = 7,
+  acquisition, counters zero, N = N_TRACK, symbol count 0 and the four timing
+  fields.
+
+The loaded fields stay in one register until the marker leaves S6, so a second
+marker does not start its shadow read while a marker is in S1 to S6. Markers
+are rare, and this costs at most 6 cycles. With a free shadow port a marker
+holds the input for about 5 cycles.
+
+Queues and latency
+------------------
+
+The only queue is the output queue of 2 entries. S6 pushes only when the queue
+is not full, so it cannot overflow. ``overflow`` is raised for a push into a
+full queue, and the checker asserts that it never happens.
+
+An item reaches the output queue 7 cycles after it is accepted. Samples
+arrive at most one every 34 cycles, the FIR's output rate, while TIM
+takes one every 3 cycles (8 for one channel), so no backlog forms at S_min.
+TIM's share of the latency that D_APPLY must cover is therefore at most 15
+cycles (the item ahead plus its own 7 stages), plus the output queue wait
+when the detector is slow.
+
+Settled here
+------------
+
+These points are not fixed by the specification and were settled in this
+unit.
+
+* The mode that decides whether a rise of ``present`` clears W and P is the
+  mode of the channel's last symbol, acquisition after a restart.
+* A marker leaves with its header unchanged and all other fields zero.
+* Bits [7:3] of SH_TIMING are ignored.
+* The framer's epoch bits reset to 0, and its consumed count and history
+  change in the same cycle, counting every DATA symbol, parked or not.
+* Only one APPLY of a channel is in flight at a time, as the apply handshake
+  ensures, so one epoch bit is enough.
+
+Verification
+------------
+
+The testbench (dv/tb/tim) runs the large and small builds side by side against
+a reference written from the specification with the absolute symbol position
+in 64-bit arithmetic. It drives RRC-shaped 8-PSK bursts with fades, full-scale
+random samples and extreme values on one, several and all channels, with
+back-to-back runs of one channel, random output backpressure, a framer model
+of random latency, random shadow read delays, and restarts, some as soon as
+the framer retires the previous marker. Every output item is compared bit for
+bit and in order, and the F rule is checked at every output. A reset is
+asserted with items in the pipeline and the output queue, and a marker is
+presented in the first cycle after it. A separate instance of the phase
+detector is checked on the zero line of every table entry and at the vote gate
+threshold. The large build also runs the items of tests/cases/tim_model,
+written by dv/tb/tim/gen.py from the bit-exact model (two channels, two
+configurations each, 1,622 symbols), and compares its symbols with the
+model's. The run ends with a check that tracking steps, N doubling up to
+N_MAX and halving, gated votes, wave restarts and feedback stalls were all
+reached.
+
+Synthesis of the large build alone at the slow corner gives about 24,800
+cells with six 64×64 macros, and meets 16.28 ns with 0.11 ns to spare. The
+longest path is the 32 × 14 multiplier of the phase detector (S4), which can
+be split into two 16-bit halves summed in S5 if the margin is needed.
+
+===============================  ==================================
+measure                          seed 1, each build
+===============================  ==================================
+symbols compared                 about 8,300
+markers compared                 about 470, half of them flushes
+feedback stall cycles            about 115,000
+symbols released at the F limit  about 980
+===============================  ==================================

@@ -1,0 +1,36 @@
+// Binds the timing recovery checker into every rdm_tim.
+bind rdm_tim rdm_tim_chk #(
+    .NUM_CH(NUM_CH),
+    .STAGES(STAGES)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in.valid),
+    .in_ready     (in.ready),
+    .in_hdr       (in.hdr),
+    .in_i         (in.i),
+    .in_q         (in.q),
+    .in_present   (in.present),
+    .in_level     (in.level),
+    .out_valid    (out.valid),
+    .out_ready    (out.ready),
+    .out_hdr      (out.hdr),
+    .out_xm_i     (out.xm_i),
+    .out_xm_q     (out.xm_q),
+    .out_xp_i     (out.xp_i),
+    .out_xp_q     (out.xp_q),
+    .out_present  (out.present),
+    .out_level    (out.level),
+    .out_track    (out.track),
+    .fb_epoch     (fb_epoch),
+    .fb_consumed  (fb_consumed),
+    .shadow_req   (shadow.req),
+    .shadow_ch    (shadow.ch),
+    .shadow_word  (shadow.word),
+    .shadow_gnt   (shadow.gnt),
+    .shadow_rvalid(shadow.rvalid),
+    .load_wait    (load_state == LOAD_WAIT),
+    .stage_valid  (stage_valid),
+    .stage_ch     (stage_ch),
+    .overflow     (overflow)
+);

@@ -1,0 +1,2 @@
+rtl/tim/rdm_tim_chk.sv
+rtl/tim/rdm_tim_bind.sv
