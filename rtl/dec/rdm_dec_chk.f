@@ -1,0 +1,2 @@
+rtl/dec/rdm_dec_chk.sv
+rtl/dec/rdm_dec_bind.sv
