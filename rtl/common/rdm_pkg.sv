@@ -21,7 +21,10 @@ package rdm_pkg;
   localparam int unsigned TAU_W       = 5;   // timing phase in 1/32 symbol
   localparam int unsigned BM_W        = 10;  // branch metric
   localparam int unsigned PM_W        = 20;  // path metric
-  localparam int unsigned DIL_W       = 16;  // deinterleaver word {fade, I, Q, spare}
+  localparam int unsigned DIL_W       = 16;  // deinterleaver word {fade, I, Q, zero}
+  localparam int unsigned DIL_FADE_BIT = 15;
+  localparam int unsigned DIL_I_LSB   = 8;
+  localparam int unsigned DIL_Q_LSB   = 1;
 
   // CHANNELIZER CONSTANTS
   localparam int unsigned CIC_ORDER   = 4;

@@ -1,0 +1,2 @@
+rtl/frm/rdm_frm_chk.sv
+rtl/frm/rdm_frm_bind.sv
