@@ -467,8 +467,9 @@ symbol's ``present`` is low after a restart.
 Deinterleaver
 ~~~~~~~~~~~~~
 
-The deinterleaver holds two halves of 256 words per channel. A word is the 7-bit
-I and Q rails and the fade tag. The decoder finishes a BLOCK job before the
+The deinterleaver holds two halves of 256 words per channel. A word holds the
+fade tag in bit 15, the 7-bit I rail in bits 14 to 8, the Q rail in bits 7 to
+1, and zero in bit 0. The decoder finishes a BLOCK job before the
 framer can fill the same half again, because decoding a block takes less than
 the time of the smallest block (16 symbols at 9,600 sym/s).
 

@@ -25,9 +25,6 @@ module rdm_dec_acs
   localparam int unsigned SUM_W = SOFT_W + 1;
 
   // Deinterleaver word fields
-  localparam int unsigned DIL_Q_LSB = 0;
-  localparam int unsigned DIL_I_LSB = SOFT_W;
-  localparam int unsigned DIL_FADE = 2 * SOFT_W;
 
   // STEP DELAY TO THE READ DATA
   logic        read_valid[2];
@@ -67,7 +64,7 @@ module rdm_dec_acs
     soft_step <= read_step[1];
     soft_i    <= dil_data[DIL_I_LSB+:SOFT_W];
     soft_q    <= dil_data[DIL_Q_LSB+:SOFT_W];
-    soft_fade <= dil_data[DIL_FADE];
+    soft_fade <= dil_data[DIL_FADE_BIT];
   end
 
   // CORRELATION PRODUCTS

@@ -55,9 +55,9 @@ package tb_dec_pkg;
     function logic [15:0] word(int step);
       logic [15:0] value;
       value       = '0;
-      value[6:0]  = 7'(soft_q[step]);
-      value[13:7] = 7'(soft_i[step]);
-      value[14]   = fade[step];
+      value[7:1]  = 7'(soft_q[step]);
+      value[14:8] = 7'(soft_i[step]);
+      value[15]   = fade[step];
       return value;
     endfunction
   endclass
