@@ -43,7 +43,7 @@ item_par_ram2p_macro  := DEPTH=300 WIDTH=40 OUT_REG=1
 
 ifneq ($(TOP_F),)
 ITEMS += $(addprefix top_,$(BUILDS))
-$(foreach b,$(BUILDS),$(eval item_top_top_$(b) := rdm_top)$(eval item_par_top_$(b) := $(PARAMS_$(b)))$(eval item_f_top_$(b) := $(TOP_F))$(eval item_chk_top_$(b) := $(wildcard rtl/*/rdm_*_chk.f)))
+$(foreach b,$(BUILDS),$(eval item_top_top_$(b) := rdm_top)$(eval item_par_top_$(b) := $(PARAMS_$(b)))$(eval item_f_top_$(b) := $(TOP_F))$(eval item_chk_top_$(b) := $(filter-out $(CHECKERS_F),$(wildcard rtl/*/rdm_*_chk.f))))
 MISSING :=
 else
 PRESENT := $(foreach u,$(UNITS),$(if $(call unit_f,$(u)),$(u)))

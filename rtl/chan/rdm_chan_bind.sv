@@ -2,7 +2,7 @@
 bind rdm_chan rdm_chan_chk #(
     .NUM_CH   (NUM_CH),
     .REUSE_GAP(REUSE_GAP),
-    .LEVEL_W  (QUEUE_LEVEL_W)
+    .QUEUE_W  (QUEUE_LEVEL_W)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -4,7 +4,7 @@ module rdm_chan_chk
 #(
     parameter int unsigned NUM_CH    = 48,
     parameter int unsigned REUSE_GAP = 5,
-    parameter int unsigned LEVEL_W   = 8
+    parameter int unsigned QUEUE_W   = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +25,7 @@ module rdm_chan_chk
     input logic               queue_full,
     input logic               queue_valid,
     input logic               queue_pop,
-    input logic [LEVEL_W-1:0] queue_level,
+    input logic [QUEUE_W-1:0] queue_level,
 
     // coefficients
     input logic coef_req,
@@ -84,7 +84,7 @@ module rdm_chan_chk
       cycle <= cycle + 1;
       if (slot_valid && 32'(slot_ch) < NUM_CH) begin
         a_reuse_gap :
-        assert (!seen_slot[slot_ch] || cycle - last_slot[slot_ch] >= REUSE_GAP)
+        assert (!seen_slot[slot_ch] || cycle - last_slot[slot_ch] >= 64'(REUSE_GAP))
         else
           $error(
               "rdm_chan: channel %0d slots %0d cycles apart", slot_ch, cycle - last_slot[slot_ch]

@@ -1,0 +1,3 @@
++define+RDM_BUILD_SMALL
+-f rtl/common/rdm_common.f
+-f rtl/top/rdm_top.f
