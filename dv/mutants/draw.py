@@ -9,6 +9,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 SEED = ROOT / "dv/mutants/shuf.seed"
 UNITS = ["chan", "pwr", "tim", "ddet", "frm", "dec", "ctrl", "out"]
+BENCHES = {"ctrl": "ctrl_out", "out": "ctrl_out"}
 CONTROL_WORDS = re.compile(r"valid|ready|state|_en\b|\ben\b|req|gnt|ack|cnt|count|full|empty|flush|"
                            r"apply|park|busy|done|last|start|rst|sel|grant|pending")
 
@@ -128,6 +129,7 @@ def main():
     drawn = subprocess.run(["shuf", f"--random-source={SEED}"], input="\n".join(candidate_lines()) + "\n",
                            capture_output=True, text=True, check=True).stdout.split()
     added = []
+    per_kind = {"control": count // 2, "datapath": count - count // 2}
     for entry in drawn:
         if len(added) == count:
             break
@@ -142,8 +144,13 @@ def main():
             new = operator(text, context)
             if new is not None and new != text:
                 unit = name.split("/")[1]
-                bench = unit if (ROOT / "dv/tb" / unit / "files.f").exists() else "top"
+                bench = BENCHES.get(unit, unit)
+                bench = bench if (ROOT / "dv/tb" / bench / "files.f").exists() else "top"
                 kind = "control" if operator in CONTROL_OPERATORS or CONTROL_WORDS.search(text) else "datapath"
+                # Half of the table is control logic, so a line of a kind already full is passed over.
+                if per_kind[kind] == 0:
+                    break
+                per_kind[kind] -= 1
                 added.append([f"m{next_id + len(added):02d}", name, number, text, new, bench, kind,
                               operator.__name__])
                 break
