@@ -134,6 +134,7 @@ $(RESULTS)/test/model.result: FORCE
 
 # Top-level harness tests add their result files to TEST_RESULTS here.
 -include dv/top/top.mk
+-include dv/top/review.mk
 
 test: $(TEST_RESULTS)
 	@$(SUMMARY) test $^

@@ -15,7 +15,13 @@ report() {
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
 [ -n "$row" ] || { report "FAIL no row $id in the table"; exit 0; }
-IFS=$'\t' read -r _ file line old new bench _ <<< "$row"
+# Fields are read one by one because the new text may be empty, and read would merge the tabs.
+field() { printf '%s\n' "$row" | awk -F'\t' -v n="$1" '{ print $n }'; }
+file=$(field 2)
+line=$(field 3)
+old=$(field 4)
+new=$(field 5)
+bench=$(field 6)
 
 # COPY AND APPLY
 rm -rf "$work"

@@ -61,6 +61,7 @@ module rdm_ddet
     ST_TMUL,
     ST_DMUL,
     ST_SCALE,
+    ST_CLAMP,
     ST_UMUL,
     ST_EMIT
   } state_e;
@@ -115,6 +116,8 @@ module rdm_ddet
   // SHARED MULTIPLIER
   logic signed [MUL_W-1:0]     mul_a;
   logic signed [MUL_W-1:0]     mul_b;
+  logic signed [MUL_W-1:0]     mul_a_q;
+  logic signed [MUL_W-1:0]     mul_b_q;
   logic signed [PROD_W-1:0]    mul_out;
   logic                        mul_state;
 
@@ -283,7 +286,7 @@ module rdm_ddet
         end
         ST_ZMUL, ST_TMUL, ST_DMUL, ST_UMUL: begin
           step <= step + 3'd1;
-          if (step == 3'd4) begin
+          if (step == 3'd5) begin
             step  <= '0;
             state <= (state == ST_ZMUL) ? ST_ZAVG :
                      (state == ST_TMUL) ? ST_DMUL :
@@ -308,7 +311,8 @@ module rdm_ddet
             state <= ST_TMUL;
           end
         end
-        ST_SCALE: state <= ST_UMUL;
+        ST_SCALE: state <= ST_CLAMP;
+        ST_CLAMP: state <= ST_UMUL;
         default:  state <= ST_IDLE;
       endcase
     end
@@ -383,20 +387,23 @@ module rdm_ddet
   assign mul_state = (state == ST_ZMUL) || (state == ST_TMUL) ||
                      (state == ST_DMUL) || (state == ST_UMUL);
 
+  // Operands and product are both registered, so the multiplier has a whole cycle.
   always_ff @(posedge clk) begin
-    mul_out <= mul_a * mul_b;
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
+    mul_out <= mul_a_q * mul_b_q;
   end
 
-  // The product issued at step k is registered and collected at step k + 1.
+  // The product issued at step k is collected at step k + 2.
   always_ff @(posedge clk) begin
-    if (mul_state && step != 3'd0) begin
-      prod[2'(step - 3'd1)] <= mul_out;
+    if (mul_state && step >= 3'd2) begin
+      prod[2'(step - 3'd2)] <= mul_out;
     end
   end
 
   // DATA STRIPPING AND DOPPLER AVERAGE
   always_ff @(posedge clk) begin
-    if (state == ST_ZMUL && step == 3'd4) begin
+    if (state == ST_ZMUL && step == 3'd5) begin
       z_i <= ZPROD_W'(prod[0] + prod[1]);
       z_q <= ZPROD_W'(prod[2] - mul_out);
     end
@@ -506,7 +513,7 @@ module rdm_ddet
 
   // PSEUDO-MATCHED FILTER
   always_ff @(posedge clk) begin
-    if (state == ST_TMUL && step == 3'd4) begin
+    if (state == ST_TMUL && step == 3'd5) begin
       y_i <= Y_W'(xp_i) + Y_W'(round_shift(prod[0] - prod[1], 14));
       y_q <= Y_W'(xp_q) + Y_W'(round_shift(prod[2] + mul_out, 14));
     end
@@ -514,32 +521,38 @@ module rdm_ddet
 
   // DIFFERENTIAL DETECTION
   always_ff @(posedge clk) begin
-    if (state == ST_DMUL && step == 3'd4) begin
+    if (state == ST_DMUL && step == 3'd5) begin
       d_i <= D_W'(prod[0] + prod[1]);
       d_q <= D_W'(prod[2] - mul_out);
     end
   end
 
   // LEVEL NORMALIZATION
-  function automatic logic signed [DET_PRE_W-1:0] scale_sat(logic signed [D_W-1:0] value,
-                                                           logic [LEVEL_W-1:0] exponent);
-    logic signed [PROD_W-1:0] rounded;
-    int unsigned              shift;
-    shift   = (exponent > LEVEL_W'(NORM_C)) ? int'(exponent) - NORM_C : 0;
-    rounded = round_shift(PROD_W'(value), shift);
-    if (rounded > PRE_HIGH) begin
+  // The shift and the clamp take a cycle each to keep the barrel shifter off the compare.
+  logic signed [PROD_W-1:0] scaled_i;
+  logic signed [PROD_W-1:0] scaled_q;
+  int unsigned              level_shift;
+
+  function automatic logic signed [DET_PRE_W-1:0] clamp_pre(logic signed [PROD_W-1:0] value);
+    if (value > PRE_HIGH) begin
       return DET_PRE_W'(PRE_HIGH);
     end
-    if (rounded < PRE_LOW) begin
+    if (value < PRE_LOW) begin
       return DET_PRE_W'(PRE_LOW);
     end
-    return DET_PRE_W'(rounded);
+    return DET_PRE_W'(value);
   endfunction
+
+  assign level_shift = (level > LEVEL_W'(NORM_C)) ? int'(level) - NORM_C : 0;
 
   always_ff @(posedge clk) begin
     if (state == ST_SCALE) begin
-      d1_i <= scale_sat(d_i, level);
-      d1_q <= scale_sat(d_q, level);
+      scaled_i <= round_shift(PROD_W'(d_i), level_shift);
+      scaled_q <= round_shift(PROD_W'(d_q), level_shift);
+    end
+    if (state == ST_CLAMP) begin
+      d1_i <= clamp_pre(scaled_i);
+      d1_q <= clamp_pre(scaled_q);
     end
   end
 
@@ -555,7 +568,7 @@ module rdm_ddet
   endfunction
 
   always_ff @(posedge clk) begin
-    if (state == ST_UMUL && step == 3'd4) begin
+    if (state == ST_UMUL && step == 3'd5) begin
       soft_i <= soft_clamp(round_shift(prod[0] - prod[1], 14));
       soft_q <= soft_clamp(round_shift(prod[2] + mul_out, 14));
     end
