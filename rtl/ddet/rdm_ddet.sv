@@ -176,14 +176,16 @@ module rdm_ddet
   logic signed [XY_W-1:0]     rot_y;
 
   // ROUNDING HELPERS
+  // Rounds by one shift of s - 1, an increment and a final halving, which equals
+  // (v + 2^(s-1)) >>> s and needs only one barrel shifter.
   function automatic logic signed [PROD_W-1:0] round_shift(logic signed [PROD_W-1:0] value,
-                                                           int unsigned shift);
-    logic signed [PROD_W:0] biased;
-    if (shift == 0) begin
+                                                           logic [5:0] shift);
+    logic signed [PROD_W:0] partial;
+    if (shift == '0) begin
       return value;
     end
-    biased = $signed({value[PROD_W-1], value}) + $signed((PROD_W + 1)'(1) << (shift - 1));
-    return PROD_W'(biased >>> shift);
+    partial = ($signed({value[PROD_W-1], value}) >>> (shift - 6'd1)) + (PROD_W + 1)'(1);
+    return PROD_W'(partial >>> 1);
   endfunction
 
   function automatic logic signed [PHASOR_W-1:0] phasor_round(logic signed [XY_W-1:0] value);
@@ -514,8 +516,8 @@ module rdm_ddet
   // PSEUDO-MATCHED FILTER
   always_ff @(posedge clk) begin
     if (state == ST_TMUL && step == 3'd5) begin
-      y_i <= Y_W'(xp_i) + Y_W'(round_shift(prod[0] - prod[1], 14));
-      y_q <= Y_W'(xp_q) + Y_W'(round_shift(prod[2] + mul_out, 14));
+      y_i <= Y_W'(xp_i) + Y_W'(round_shift(prod[0] - prod[1], 6'd14));
+      y_q <= Y_W'(xp_q) + Y_W'(round_shift(prod[2] + mul_out, 6'd14));
     end
   end
 
@@ -531,7 +533,7 @@ module rdm_ddet
   // The shift and the clamp take a cycle each to keep the barrel shifter off the compare.
   logic signed [PROD_W-1:0] scaled_i;
   logic signed [PROD_W-1:0] scaled_q;
-  int unsigned              level_shift;
+  logic [5:0]               level_shift;
 
   function automatic logic signed [DET_PRE_W-1:0] clamp_pre(logic signed [PROD_W-1:0] value);
     if (value > PRE_HIGH) begin
@@ -543,7 +545,12 @@ module rdm_ddet
     return DET_PRE_W'(value);
   endfunction
 
-  assign level_shift = (level > LEVEL_W'(NORM_C)) ? int'(level) - NORM_C : 0;
+  // The shift is known from the symbol's level, so it is registered well before use.
+  always_ff @(posedge clk) begin
+    if (state == ST_READ) begin
+      level_shift <= (level > LEVEL_W'(NORM_C)) ? 6'(level - LEVEL_W'(NORM_C)) : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state == ST_SCALE) begin
@@ -569,8 +576,8 @@ module rdm_ddet
 
   always_ff @(posedge clk) begin
     if (state == ST_UMUL && step == 3'd5) begin
-      soft_i <= soft_clamp(round_shift(prod[0] - prod[1], 14));
-      soft_q <= soft_clamp(round_shift(prod[2] + mul_out, 14));
+      soft_i <= soft_clamp(round_shift(prod[0] - prod[1], 6'd14));
+      soft_q <= soft_clamp(round_shift(prod[2] + mul_out, 6'd14));
     end
   end
 
