@@ -60,5 +60,6 @@ report_worst_slack -max > $out/slack.rpt
 report_worst_slack -min >> $out/slack.rpt
 report_tns -max >> $out/slack.rpt
 report_checks -path_delay max -group_path_count 10 > $out/paths_max.rpt
+report_checks -path_delay max -group_path_count 5000 -format end -slack_max 0 > $out/failing_endpoints.rpt
 report_checks -path_delay min -group_path_count 5 > $out/paths_min.rpt
 report_check_types -max_slew -max_capacitance -violators > $out/drv.rpt
