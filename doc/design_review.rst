@@ -34,8 +34,8 @@ First review
      - serious
      - Refuse R·C < L_post + W and search only at offsets 0 to W after a
        block boundary.
-     - planned: APB refusal test; top-level burst at the smallest legal R·C
-       with the longest postamble and W
+     - ``ctrl_out`` testbench: refusal of R·C < L_post + W; ``frm``
+       testbench: smallest legal R·C with the longest postamble and W
    * - R3
      - A shared 64-tap window per channel is overwritten by a backlog of CIC
        outputs, so one channel's output depends on the others' load.
@@ -49,14 +49,14 @@ First review
        the first enable.
      - serious
      - The sweep covers channels that are enabled or have an injection due.
-     - planned: first enable after reset in every top-level test; formal
-       apply progress at 4 contexts
+     - every top-level case (``top_*``) enables its channels after reset;
+       formal apply progress at 4 contexts is planned
    * - R5
      - The first enable runs the NCO from uninitialized RAM.
      - serious
      - The apply that enables a disabled channel starts the phase at zero.
-     - planned: top level from random initial state; live frequency change
-       against the model
+     - ``chan`` testbench (disabled channel enabled, live frequency change,
+       random initial state); every ``top_*`` case starts from random state
    * - R6
      - The park point and injection sample depended on service order, so host
        activity on one channel moved another's apply.
@@ -83,34 +83,39 @@ First review
      - A 16-bit deinterleaver word cannot hold two 8-bit rails and a tag.
      - minor
      - Soft rails are 7 bits.
-     - lint and width assertions; the fixed-point BER run uses 7 bits
+     - lint (``make lint``) and the ``ddet`` checker's soft-range assertion;
+       the fixed-point BER run is planned
    * - R10
      - The NCO phase sat in a store accessed at the decimated rate.
      - minor
      - Phase and frequency word in a per-slot store.
-     - planned: channelizer testbench at the shortest spacing
+     - ``chan`` testbench at S_min and below it (input overrun)
    * - R11
      - The bank lock read pending banks from the uninitialized shadow RAM.
      - minor
      - Active and pending banks in reset flops.
-     - planned: coefficient write in the first cycle after reset
+     - ``ctrl_out`` testbench: coefficient write in the first cycle after
+       reset, writes to locked and free banks
    * - R12
      - A postamble found before the boundary left postamble symbols in the
        block already sent to the decoder.
      - minor
      - Search only at offsets 0 to W after a boundary.
-     - planned: with R2, and a missing-postamble test
+     - ``frm`` testbench: postamble at each offset 0 to W and missing
+       postambles against its reference and the model's vectors
    * - R13
      - A flush cleared the dropped flag, so the next status word lost it.
      - minor
      - The dropped flag survives applies.
-     - planned: drop, flush, then a delivered burst with the flag set
+     - ``ctrl_out`` testbench: a drop at a long stall, a flush, then a
+       delivered burst with the flag set
    * - R14
      - Quality needs the hard decision, but traceback has no deinterleaver
        port.
      - minor
      - ACS stores the 3-bit hard decision beside the survivors.
-     - planned: decoder testbench checks quality against the model
+     - ``dec`` testbench: mismatch flags against the model's vectors;
+       ``ctrl_out`` checks the per-word quality sum
 
 Second review
 -------------
@@ -131,8 +136,9 @@ Second review
      - serious
      - Admission charges each channel the largest of its active quota, its
        pending quota and the pages it holds.
-     - planned: stalled sink, shrink one quota, grow another to the limit,
-       third channel delivers without a drop
+     - ``ctrl_out`` testbench: held pages above a shrunk quota are charged
+       and a commit one page over is refused; the three-channel top-level case
+       is planned
    * - S2
      - A commit parks a channel on a sync symbol that is still arriving, and
        the marker clears the burst with no end marker.

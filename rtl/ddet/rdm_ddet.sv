@@ -19,6 +19,7 @@ module rdm_ddet
   localparam int unsigned PHASOR_W   = 16;
   localparam int unsigned MUL_W      = 21;
   localparam int unsigned PROD_W     = 2 * MUL_W;
+  localparam int unsigned MUL_SPLIT  = 11;
   localparam int unsigned XY_W       = 22;
   localparam int unsigned ANGLE_W    = 24;
   localparam int unsigned CTX_W      = 2 * ZAVG_W + 2 * Y_W + 1;
@@ -47,12 +48,14 @@ module rdm_ddet
     logic                    track;
   } in_item_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_FETCH,
     ST_READ,
     ST_ZMUL,
+    ST_ZDIFF,
     ST_ZAVG,
+    ST_ZABS,
     ST_NORM,
     ST_SHIFT,
     ST_VEC,
@@ -118,6 +121,8 @@ module rdm_ddet
   logic signed [MUL_W-1:0]     mul_b;
   logic signed [MUL_W-1:0]     mul_a_q;
   logic signed [MUL_W-1:0]     mul_b_q;
+  logic signed [PROD_W-MUL_SPLIT:0] mul_lo;
+  logic signed [PROD_W-MUL_SPLIT-1:0] mul_hi;
   logic signed [PROD_W-1:0]    mul_out;
   logic                        mul_state;
 
@@ -164,6 +169,12 @@ module rdm_ddet
   logic signed [ZAVG_W-1:0] zbase_q;
   logic signed [ZAVG_W:0]   zdiff_i;
   logic signed [ZAVG_W:0]   zdiff_q;
+  logic signed [ZAVG_W-1:0] zbase_i_q;
+  logic signed [ZAVG_W-1:0] zbase_q_q;
+  logic signed [ZAVG_W:0]   zdiff_i_q;
+  logic signed [ZAVG_W:0]   zdiff_q_q;
+  logic [ZAVG_W-1:0]        zmag_i_q;
+  logic [ZAVG_W-1:0]        zmag_q_q;
   logic [ZAVG_W-1:0] zmag_i;
   logic [ZAVG_W-1:0] zmag_q;
   logic [ZAVG_W-1:0] zmag_max;
@@ -288,14 +299,16 @@ module rdm_ddet
         end
         ST_ZMUL, ST_TMUL, ST_DMUL, ST_UMUL: begin
           step <= step + 3'd1;
-          if (step == 3'd5) begin
+          if (step == 3'd6) begin
             step  <= '0;
-            state <= (state == ST_ZMUL) ? ST_ZAVG :
+            state <= (state == ST_ZMUL) ? ST_ZDIFF :
                      (state == ST_TMUL) ? ST_DMUL :
                      (state == ST_DMUL) ? ST_SCALE : ST_EMIT;
           end
         end
-        ST_ZAVG:  state <= ST_NORM;
+        ST_ZDIFF: state <= ST_ZAVG;
+        ST_ZAVG:  state <= ST_ZABS;
+        ST_ZABS:  state <= ST_NORM;
         ST_NORM:  state <= ST_SHIFT;
         ST_SHIFT: state <= ST_VEC;
         ST_VEC: begin
@@ -339,8 +352,8 @@ module rdm_ddet
     if (state == ST_READ && step == 3'd1) begin
       {zavg_i, zavg_q, yprev_i, yprev_q, present_prev} <= ctx_rd_data;
     end else if (state == ST_ZAVG && present) begin
-      zavg_i <= ZAVG_W'((ZAVG_W + 1)'(zbase_i) + zdiff_i);
-      zavg_q <= ZAVG_W'((ZAVG_W + 1)'(zbase_q) + zdiff_q);
+      zavg_i <= ZAVG_W'((ZAVG_W + 1)'(zbase_i_q) + zdiff_i_q);
+      zavg_q <= ZAVG_W'((ZAVG_W + 1)'(zbase_q_q) + zdiff_q_q);
     end
   end
 
@@ -390,22 +403,25 @@ module rdm_ddet
                      (state == ST_DMUL) || (state == ST_UMUL);
 
   // Operands and product are both registered, so the multiplier has a whole cycle.
+  // The product is built from two registered halves of the second operand.
   always_ff @(posedge clk) begin
     mul_a_q <= mul_a;
     mul_b_q <= mul_b;
-    mul_out <= mul_a_q * mul_b_q;
+    mul_lo  <= mul_a_q * $signed({1'b0, mul_b_q[MUL_SPLIT-1:0]});
+    mul_hi  <= mul_a_q * $signed(mul_b_q[MUL_W-1:MUL_SPLIT]);
+    mul_out <= (PROD_W'(mul_hi) <<< MUL_SPLIT) + PROD_W'(mul_lo);
   end
 
-  // The product issued at step k is collected at step k + 2.
+  // The product issued at step k is collected at step k + 3.
   always_ff @(posedge clk) begin
-    if (mul_state && step >= 3'd2) begin
-      prod[2'(step - 3'd2)] <= mul_out;
+    if (mul_state && step >= 3'd3) begin
+      prod[2'(step - 3'd3)] <= mul_out;
     end
   end
 
   // DATA STRIPPING AND DOPPLER AVERAGE
   always_ff @(posedge clk) begin
-    if (state == ST_ZMUL && step == 3'd5) begin
+    if (state == ST_ZMUL && step == 3'd6) begin
       z_i <= ZPROD_W'(prod[0] + prod[1]);
       z_q <= ZPROD_W'(prod[2] - mul_out);
     end
@@ -423,11 +439,21 @@ module rdm_ddet
     zdiff_q = ((ZAVG_W + 1)'(z_q) - (ZAVG_W + 1)'(zbase_q)) >>> DOP_K;
   end
 
+  // The difference and the sum of the leaky average take a cycle each.
+  always_ff @(posedge clk) begin
+    if (state == ST_ZDIFF) begin
+      zbase_i_q <= zbase_i;
+      zbase_q_q <= zbase_q;
+      zdiff_i_q <= zdiff_i;
+      zdiff_q_q <= zdiff_q;
+    end
+  end
+
   // NORMALIZATION FOR THE VECTORING CORDIC
   always_comb begin
     zmag_i   = zavg_i[ZAVG_W-1] ? ZAVG_W'(-zavg_i) : ZAVG_W'(zavg_i);
     zmag_q   = zavg_q[ZAVG_W-1] ? ZAVG_W'(-zavg_q) : ZAVG_W'(zavg_q);
-    zmag_max = (zmag_i > zmag_q) ? zmag_i : zmag_q;
+    zmag_max = (zmag_i_q > zmag_q_q) ? zmag_i_q : zmag_q_q;
     zbits    = '0;
     for (int unsigned bit_index = 0; bit_index < ZAVG_W; bit_index++) begin
       if (zmag_max[bit_index]) begin
@@ -437,6 +463,10 @@ module rdm_ddet
   end
 
   always_ff @(posedge clk) begin
+    if (state == ST_ZABS) begin
+      zmag_i_q <= zmag_i;
+      zmag_q_q <= zmag_q;
+    end
     if (state == ST_NORM) begin
       norm_shift <= (zbits > 6'd17) ? zbits - 6'd17 : 6'd0;
       z_zero     <= (zavg_i == '0) && (zavg_q == '0);
@@ -515,7 +545,7 @@ module rdm_ddet
 
   // PSEUDO-MATCHED FILTER
   always_ff @(posedge clk) begin
-    if (state == ST_TMUL && step == 3'd5) begin
+    if (state == ST_TMUL && step == 3'd6) begin
       y_i <= Y_W'(xp_i) + Y_W'(round_shift(prod[0] - prod[1], 6'd14));
       y_q <= Y_W'(xp_q) + Y_W'(round_shift(prod[2] + mul_out, 6'd14));
     end
@@ -523,7 +553,7 @@ module rdm_ddet
 
   // DIFFERENTIAL DETECTION
   always_ff @(posedge clk) begin
-    if (state == ST_DMUL && step == 3'd5) begin
+    if (state == ST_DMUL && step == 3'd6) begin
       d_i <= D_W'(prod[0] + prod[1]);
       d_q <= D_W'(prod[2] - mul_out);
     end
@@ -535,16 +565,6 @@ module rdm_ddet
   logic signed [PROD_W-1:0] scaled_q;
   logic [5:0]               level_shift;
 
-  function automatic logic signed [DET_PRE_W-1:0] clamp_pre(logic signed [PROD_W-1:0] value);
-    if (value > PRE_HIGH) begin
-      return DET_PRE_W'(PRE_HIGH);
-    end
-    if (value < PRE_LOW) begin
-      return DET_PRE_W'(PRE_LOW);
-    end
-    return DET_PRE_W'(value);
-  endfunction
-
   // The shift is known from the symbol's level, so it is registered well before use.
   always_ff @(posedge clk) begin
     if (state == ST_READ) begin
@@ -552,14 +572,36 @@ module rdm_ddet
     end
   end
 
+  // SCALE shifts by s - 1 (or doubles for s = 0), CLAMP finds the range from the
+  // wide value and adds the rounding bit on the narrow one only.
+  function automatic logic signed [PROD_W-1:0] pre_shift(logic signed [D_W-1:0] value,
+                                                         logic [5:0] shift);
+    if (shift == '0) begin
+      return PROD_W'(value) <<< 1;
+    end
+    return PROD_W'(value) >>> (shift - 6'd1);
+  endfunction
+
+  function automatic logic signed [DET_PRE_W-1:0] round_clamp(logic signed [PROD_W-1:0] value);
+    logic signed [DET_PRE_W+1:0] narrow;
+    if (value >= $signed(PROD_W'(2 * PRE_MAX + 1))) begin
+      return DET_PRE_W'(PRE_HIGH);
+    end
+    if (value < -$signed(PROD_W'(2 * PRE_MAX + 3))) begin
+      return DET_PRE_W'(PRE_LOW);
+    end
+    narrow = (DET_PRE_W + 2)'(value) + (DET_PRE_W + 2)'(1);
+    return DET_PRE_W'(narrow >>> 1);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (state == ST_SCALE) begin
-      scaled_i <= round_shift(PROD_W'(d_i), level_shift);
-      scaled_q <= round_shift(PROD_W'(d_q), level_shift);
+      scaled_i <= pre_shift(d_i, level_shift);
+      scaled_q <= pre_shift(d_q, level_shift);
     end
     if (state == ST_CLAMP) begin
-      d1_i <= clamp_pre(scaled_i);
-      d1_q <= clamp_pre(scaled_q);
+      d1_i <= round_clamp(scaled_i);
+      d1_q <= round_clamp(scaled_q);
     end
   end
 
@@ -575,7 +617,7 @@ module rdm_ddet
   endfunction
 
   always_ff @(posedge clk) begin
-    if (state == ST_UMUL && step == 3'd5) begin
+    if (state == ST_UMUL && step == 3'd6) begin
       soft_i <= soft_clamp(round_shift(prod[0] - prod[1], 6'd14));
       soft_q <= soft_clamp(round_shift(prod[2] + mul_out, 6'd14));
     end
