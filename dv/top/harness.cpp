@@ -1,0 +1,400 @@
+// Top-level harness: drives rdm_top from a case folder and compares every channel's bursts.
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vrdm_top.h"
+#include "verilated.h"
+
+namespace {
+
+struct Word {
+  uint32_t data;
+  uint32_t user;
+  bool last;
+};
+
+using Burst = std::vector<Word>;
+
+struct Access {
+  uint64_t before_sample;
+  bool write;
+  uint32_t addr;
+  uint32_t data;
+  int expect_error;  // -1 don't care
+};
+
+struct Options {
+  std::string case_dir;
+  unsigned spacing = 100;
+  unsigned ready_percent = 50;
+  unsigned seed = 1;
+  uint64_t drain_cycles = 200000;
+  uint64_t stall_every = 0;    // a long TREADY stall every N cycles, 0 for none
+  uint64_t stall_length = 0;
+  std::string dump;            // file for every received burst, empty for none
+  unsigned max_errors = 20;    // error lines printed
+};
+
+std::vector<std::pair<int32_t, int32_t>> read_samples(const std::string& path) {
+  std::vector<std::pair<int32_t, int32_t>> samples;
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    int32_t i = 0;
+    int32_t q = 0;
+    fields >> i >> q;
+    samples.emplace_back(i, q);
+  }
+  return samples;
+}
+
+std::vector<Access> read_accesses(const std::string& path) {
+  std::vector<Access> accesses;
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    Access access{};
+    std::string kind;
+    int64_t addr = 0;
+    int64_t data = 0;
+    fields >> access.before_sample >> kind >> addr >> data;
+    access.write = (kind == "W");
+    access.addr = static_cast<uint32_t>(addr);
+    access.data = static_cast<uint32_t>(data);
+    access.expect_error = -1;
+    int err = 0;
+    if (fields >> err) access.expect_error = err;
+    accesses.push_back(access);
+  }
+  return accesses;
+}
+
+std::vector<Burst> read_expected(const std::string& path, bool& found) {
+  std::vector<Burst> bursts;
+  std::ifstream file(path);
+  found = file.good();
+  std::string line;
+  Burst current;
+  while (std::getline(file, line)) {
+    if (!line.empty() && line[0] == '#') continue;
+    if (line.empty()) {
+      if (!current.empty()) bursts.push_back(current);
+      current.clear();
+      continue;
+    }
+    std::istringstream fields(line);
+    int64_t data = 0;
+    int64_t user = 0;
+    int last = 0;
+    fields >> data >> user >> last;
+    current.push_back(Word{static_cast<uint32_t>(data), static_cast<uint32_t>(user), last != 0});
+  }
+  if (!current.empty()) bursts.push_back(current);
+  return bursts;
+}
+
+class Bench {
+ public:
+  Bench(const Options& options, VerilatedContext* context)
+      : options_(options), top_(new Vrdm_top{context}), random_(options.seed) {}
+
+  ~Bench() { top_->final(); }
+
+  void tick() {
+    drive_ready();
+    top_->clk = 0;
+    top_->eval();
+    observe_output();
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  void reset(unsigned cycles) {
+    top_->rst_n = 0;
+    top_->s_axis_tvalid = 0;
+    top_->psel = 0;
+    top_->penable = 0;
+    top_->pwrite = 0;
+    top_->pstrb = 0xF;
+    top_->pprot = 0;
+    in_reset_ = true;
+    for (unsigned n = 0; n < cycles; n++) tick();
+    in_reset_ = false;
+    top_->rst_n = 1;
+  }
+
+  bool apb(const Access& access, uint32_t& read_data, bool& error) {
+    top_->psel = 1;
+    top_->penable = 0;
+    top_->pwrite = access.write;
+    top_->paddr = access.addr;
+    top_->pwdata = access.data;
+    top_->pstrb = 0xF;
+    tick();
+    top_->penable = 1;
+    unsigned wait = 0;
+    while (true) {
+      top_->eval();
+      if (top_->pready) break;
+      tick();
+      if (++wait > 1000) {
+        std::printf("ERROR: APB access to 0x%04x held PREADY low for 1000 cycles\n", access.addr);
+        return false;
+      }
+    }
+    read_data = top_->prdata;
+    error = top_->pslverr;
+    tick();
+    top_->psel = 0;
+    top_->penable = 0;
+    return true;
+  }
+
+  void present_sample(int32_t i, int32_t q) {
+    top_->s_axis_tvalid = 1;
+    top_->s_axis_tdata = (static_cast<uint32_t>(q & 0xFFFF) << 16) | static_cast<uint32_t>(i & 0xFFFF);
+    tick();
+    top_->s_axis_tvalid = 0;
+    samples_presented_++;
+  }
+
+  uint64_t cycle() const { return cycle_; }
+  uint64_t last_output_cycle() const { return last_output_cycle_; }
+  std::map<unsigned, std::vector<Burst>>& received() { return received_; }
+  std::map<unsigned, std::vector<uint64_t>>& received_at() { return received_at_; }
+  unsigned protocol_errors() const { return protocol_errors_; }
+  bool irq() const { return top_->irq; }
+
+ private:
+  void drive_ready() {
+    bool stalled = false;
+    if (options_.stall_every != 0) {
+      stalled = (cycle_ % options_.stall_every) < options_.stall_length;
+    }
+    std::uniform_int_distribution<unsigned> percent(0, 99);
+    top_->m_axis_tready = !stalled && percent(random_) < options_.ready_percent;
+  }
+
+  // Looks at the outputs just before the edge, where the handshake happens.
+  void observe_output() {
+    // Outputs are known only once the first edge has sampled the synchronous reset.
+    if (cycle_ == 0) return;
+    if (in_reset_) {
+      if ((top_->m_axis_tvalid || top_->pready || top_->irq) && protocol_errors_++ < 10)
+        std::printf("ERROR: TVALID %d, PREADY %d, IRQ %d in reset at cycle %llu\n", top_->m_axis_tvalid, top_->pready,
+                    top_->irq, static_cast<unsigned long long>(cycle_));
+      return;
+    }
+    bool valid = top_->m_axis_tvalid;
+    bool ready = top_->m_axis_tready;
+    if (hold_pending_ && (!valid || top_->m_axis_tdata != held_data_ || top_->m_axis_tuser != held_user_)) {
+      if (protocol_errors_++ < 10)
+        std::printf("ERROR: m_axis word changed before TREADY at cycle %llu\n", static_cast<unsigned long long>(cycle_));
+    }
+    hold_pending_ = valid && !ready;
+    held_data_ = top_->m_axis_tdata;
+    held_user_ = top_->m_axis_tuser;
+    if (!(valid && ready)) return;
+
+    Word word{top_->m_axis_tdata, top_->m_axis_tuser, top_->m_axis_tlast != 0};
+    unsigned channel = word.user & 0x3F;
+    bool start = (word.user >> 6) & 1;
+    if (start) {
+      if (open_ && protocol_errors_++ < 10)
+        std::printf("ERROR: burst of channel %u started inside another at cycle %llu\n", channel,
+                    static_cast<unsigned long long>(cycle_));
+      open_ = true;
+      open_channel_ = channel;
+      received_[channel].emplace_back();
+      received_at_[channel].push_back(samples_presented_);
+    } else if (!open_ || channel != open_channel_) {
+      if (protocol_errors_++ < 10)
+        std::printf("ERROR: word %08x/%04x/%d of channel %u outside its burst at cycle %llu\n", word.data, word.user,
+                    word.last, channel, static_cast<unsigned long long>(cycle_));
+      return;
+    }
+    received_[channel].back().push_back(word);
+    if (word.last) open_ = false;
+    last_output_cycle_ = cycle_;
+  }
+
+  const Options& options_;
+  std::unique_ptr<Vrdm_top> top_;
+  std::mt19937 random_;
+  uint64_t cycle_ = 0;
+  uint64_t last_output_cycle_ = 0;
+  std::map<unsigned, std::vector<Burst>> received_;
+  std::map<unsigned, std::vector<uint64_t>> received_at_;   // samples presented when each status word left
+  uint64_t samples_presented_ = 0;
+  bool in_reset_ = false;
+  bool open_ = false;
+  unsigned open_channel_ = 0;
+  bool hold_pending_ = false;
+  uint32_t held_data_ = 0;
+  uint32_t held_user_ = 0;
+  unsigned protocol_errors_ = 0;
+};
+
+Options parse(int argc, char** argv) {
+  Options options;
+  for (int n = 1; n < argc; n++) {
+    std::string arg = argv[n];
+    auto value = [&](const char* prefix) -> const char* {
+      size_t length = std::string(prefix).size();
+      return arg.compare(0, length, prefix) == 0 ? arg.c_str() + length : nullptr;
+    };
+    if (const char* v = value("+case=")) options.case_dir = v;
+    if (const char* v = value("+spacing=")) options.spacing = std::atoi(v);
+    if (const char* v = value("+ready=")) options.ready_percent = std::atoi(v);
+    if (const char* v = value("+seed=")) options.seed = std::atoi(v);
+    if (const char* v = value("+drain=")) options.drain_cycles = std::atoll(v);
+    if (const char* v = value("+stall_every=")) options.stall_every = std::atoll(v);
+    if (const char* v = value("+stall_length=")) options.stall_length = std::atoll(v);
+    if (const char* v = value("+dump=")) options.dump = v;
+    if (const char* v = value("+max_errors=")) options.max_errors = std::atoi(v);
+  }
+  return options;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  Options options = parse(argc, argv);
+  if (options.case_dir.empty()) {
+    std::printf("ERROR: no +case= folder given\n");
+    return 1;
+  }
+
+  auto samples = read_samples(options.case_dir + "/samples.txt");
+  auto accesses = read_accesses(options.case_dir + "/apb.txt");
+  if (samples.empty()) {
+    std::printf("ERROR: no samples in %s\n", options.case_dir.c_str());
+    return 1;
+  }
+
+  Bench bench(options, context.get());
+  bench.reset(16);
+
+  unsigned errors = 0;
+  size_t next_access = 0;
+  uint64_t next_sample_cycle = 0;
+  for (size_t k = 0; k <= samples.size(); k++) {
+    while (next_access < accesses.size() && accesses[next_access].before_sample <= k) {
+      const Access& access = accesses[next_access++];
+      uint32_t data = 0;
+      bool error = false;
+      if (!bench.apb(access, data, error)) return 1;
+      if (access.expect_error >= 0 && static_cast<int>(error) != access.expect_error) {
+        if (errors++ < options.max_errors) std::printf("ERROR: APB %c 0x%04x before sample %llu: PSLVERR %d, expected %d\n",
+                                       access.write ? 'W' : 'R', access.addr,
+                                       static_cast<unsigned long long>(access.before_sample), error,
+                                       access.expect_error);
+      }
+      if (!access.write && !error && data != access.data) {
+        if (errors++ < options.max_errors) std::printf("ERROR: APB read 0x%04x before sample %llu gave 0x%08x, expected 0x%08x\n",
+                                       access.addr, static_cast<unsigned long long>(access.before_sample), data,
+                                       access.data);
+      }
+    }
+    if (k == samples.size()) break;
+    while (bench.cycle() < next_sample_cycle) bench.tick();
+    bench.present_sample(samples[k].first, samples[k].second);
+    next_sample_cycle = bench.cycle() - 1 + options.spacing;
+  }
+
+  // DRAIN
+  options.stall_every = 0;
+  uint64_t quiet_limit = options.drain_cycles;
+  uint64_t drain_start = bench.cycle();
+  while (bench.cycle() - std::max(bench.last_output_cycle(), drain_start) < quiet_limit) bench.tick();
+
+  // RECEIVED BURSTS
+  if (!options.dump.empty()) {
+    std::ofstream dump(options.dump);
+    for (auto& [channel, bursts] : bench.received()) {
+      for (size_t b = 0; b < bursts.size(); b++) {
+        const Burst& burst = bursts[b];
+        dump << "# channel " << channel << " after sample " << bench.received_at()[channel][b] << "\n";
+        for (const Word& word : burst) dump << word.data << " " << word.user << " " << word.last << "\n";
+        dump << "\n";
+      }
+    }
+  }
+
+  // COMPARE
+  unsigned channels_checked = 0;
+  for (unsigned channel = 0; channel < 64; channel++) {
+    bool found = false;
+    auto expected = read_expected(options.case_dir + "/expected_" + std::to_string(channel) + ".txt", found);
+    auto& got = bench.received()[channel];
+    if (!found) {
+      if (!got.empty()) {
+        if (errors++ < options.max_errors) std::printf("ERROR: channel %u delivered %zu bursts, none expected\n", channel, got.size());
+      }
+      continue;
+    }
+    channels_checked++;
+    if (got.size() != expected.size()) {
+      if (errors++ < options.max_errors) std::printf("ERROR: channel %u delivered %zu bursts, expected %zu\n", channel, got.size(),
+                                     expected.size());
+    }
+    size_t common = std::min(got.size(), expected.size());
+    unsigned bad_bursts = 0;
+    unsigned bad_words = 0;
+    unsigned total_words = 0;
+    for (size_t b = 0; b < common; b++) {
+      bool bad = got[b].size() != expected[b].size();
+      if (got[b].size() != expected[b].size()) {
+        if (errors++ < options.max_errors) std::printf("ERROR: channel %u burst %zu has %zu words, expected %zu\n", channel, b,
+                                       got[b].size(), expected[b].size());
+      }
+      size_t words = std::min(got[b].size(), expected[b].size());
+      for (size_t w = 0; w < words; w++) {
+        const Word& g = got[b][w];
+        const Word& e = expected[b][w];
+        total_words++;
+        if (g.data != e.data || g.user != e.user || g.last != e.last) {
+          bad = true;
+          bad_words++;
+          if (errors++ < options.max_errors) std::printf("ERROR: channel %u burst %zu word %zu: got %08x/%04x/%d expected %08x/%04x/%d\n",
+                                         channel, b, w, g.data, g.user, g.last, e.data, e.user, e.last);
+        }
+      }
+      if (bad) bad_bursts++;
+    }
+    if (bad_bursts != 0 || got.size() != expected.size()) {
+      std::printf("channel %u: %zu bursts delivered of %zu, %u differ, %u of %u compared words differ\n", channel,
+                  got.size(), expected.size(), bad_bursts, bad_words, total_words);
+    }
+  }
+  errors += bench.protocol_errors();
+
+  std::printf("%u channels compared, %llu cycles\n", channels_checked, static_cast<unsigned long long>(bench.cycle()));
+  if (channels_checked == 0) {
+    std::printf("ERROR: the case has no expected channel\n");
+    errors++;
+  }
+  if (errors == 0) {
+    std::printf("TEST PASSED\n");
+    return 0;
+  }
+  std::printf("TEST FAILED with %u errors\n", errors);
+  return 1;
+}
