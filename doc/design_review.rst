@@ -26,24 +26,25 @@ First review
      - serious
      - Shift by the level exponent less one, then saturate (specification,
        Doppler and differential detector).
-     - planned: top-level BER smoke at high SNR and soft range against the
-       model from −40 dBFS to −3 dBFS
+     - ``review_level_m40`` to ``review_level_m3``: −40 to −3 dBFS,
+       bit-exact against the model and decoding without error
    * - R2
      - A 16-symbol block with a 32-symbol postamble sends decoded postamble in
        a NORMAL burst.
      - serious
      - Refuse R·C < L_post + W and search only at offsets 0 to W after a
        block boundary.
-     - ``ctrl_out`` testbench: refusal of R·C < L_post + W; ``frm``
-       testbench: smallest legal R·C with the longest postamble and W
+     - ``ctrl_out`` testbench and ``review_post_window``: refusal of
+       R·C < L_post + W; ``top_single_9600`` (R·C = L_post + W = 16 and 36)
    * - R3
      - A shared 64-tap window per channel is overwritten by a backlog of CIC
        outputs, so one channel's output depends on the others' load.
      - serious
      - The FIR writes a CIC output into the delay line only when it takes it
        from its queue; the queue is sized for the aligned case.
-     - planned: 48 channels restarted on one sample, each compared with its
-       run alone
+     - ``full_small`` (8 channels restarted together, in CI) and
+       ``full_large`` (48 channels, ``make top-long``), each channel
+       bit-exact against its own model run
    * - R4
      - After reset no channel is enabled, so the sweep never offers a slot for
        the first enable.
@@ -63,8 +64,9 @@ First review
      - serious
      - Sample stamps, park at or after n_c, injection at n_p + D_APPLY, flush
        at n_c, no arbitration across channels.
-     - planned: isolation test with and without host activity on other
-       channels, including commits near a preamble
+     - ``isolation_quiet``, ``isolation_busy`` and ``isolation_same``:
+       watched channels bit-identical with and without host activity on the
+       others
    * - R7
      - With a stalled sink, one channel's bursts took the last free pages and
        another channel's burst was dropped.
@@ -77,8 +79,8 @@ First review
        words need 528 pages of 512.
      - serious
      - Quotas in whole pages, status word included.
-     - planned: admission at the exact page limit and one over; full bursts on
-       every channel with a ready sink
+     - ``ctrl_out`` testbench (exact page limit and one over);
+       ``review_full_bursts_small`` (a full burst on every channel, no drop)
    * - R9
      - A 16-bit deinterleaver word cannot hold two 8-bit rails and a tag.
      - minor
@@ -101,8 +103,8 @@ First review
        block already sent to the decoder.
      - minor
      - Search only at offsets 0 to W after a boundary.
-     - ``frm`` testbench: postamble at each offset 0 to W and missing
-       postambles against its reference and the model's vectors
+     - ``frm`` testbench (postamble at each offset 0 to W);
+       ``review_post_window`` and ``review_no_postamble``
    * - R13
      - A flush cleared the dropped flag, so the next status word lost it.
      - minor
@@ -145,24 +147,25 @@ Second review
      - serious
      - Park only at a SEARCH symbol with ``present`` low; a channel whose power
        never falls needs a flush.
-     - planned: commit landing inside a sync word; the burst is delivered
-       under the old set
+     - ``isolation_busy``: a commit inside a sync word; the burst is
+       delivered under the old set
    * - S3
      - On constant data the timing wave holds only noise and the sign detector
        walks the timing away, corrupting later blocks.
      - serious
      - The phase detector votes only when \|Re W\| + \|Im W\| is at least
        P/8, else it holds.
-     - planned: long run of constant data followed by random data in one
-       burst
+     - ``review_constant_run``: 1,024 symbols of constant data, then a
+       random block checked against the transmitted bits
    * - S4
      - Doppler and timing averages of the previous burst pull the next
        preamble away, so a weaker burst at another offset is missed.
      - serious
      - In acquisition mode W, P and Z clear when ``present`` rises; the mode
        travels with each symbol.
-     - planned: strong burst at +Rs/8, then a burst 20 dB weaker at −Rs/8 on
-       the same channel
+     - ``review_weak_after_strong`` (40-symbol gap) passes;
+       ``review_weak_after_strong_close`` (24-symbol gap) fails and is a
+       known issue, because ``present`` never falls between the bursts
    * - S5
      - A slow but not stalled sink drains in close order, so one channel's
        long burst delays another's until its quota fills.
@@ -170,5 +173,5 @@ Second review
      - A live sink accepts on average one word per 4 cycles; each quota has
        one extra page for what a channel gathers while the whole pool drains
        at that rate.
-     - planned: sink at one word per 4 cycles with a long burst on one
-       channel; no drop on the other
+     - ``review_slow_sink``: TREADY at 25%, long bursts on two channels,
+       no drop

@@ -49,9 +49,67 @@ Features and tests
    * - end to end, one channel at each rate, both builds
      - ``top_single_*``
      - every burst bit-exact against the model with random TREADY
-   * - many channels, isolation, reconfiguration, reset, fades
-     - planned
-     - see the known issues in the README
+   * - many channels, isolation, reconfiguration, fades
+     - top-level scenarios and review cases below
+     - every channel's bursts bit-exact against the model
+   * - reset in mid-traffic at the top level, drops at the top level,
+       counters against the model, formal proofs in CI
+     - not built yet
+     - listed in the known issues of the README
+
+Top-level scenarios
+-------------------
+
+The scenarios in dv/top/scenarios.py run ``rdm_top`` against the bit-exact
+model with random TREADY and a random start state. Every run enables its
+channels right after reset and ends with register reads. A draw that the
+model does not decode as intended is drawn again, at most four times.
+
+===================  ======  ========  ==============================================  ============
+scenario             builds  target    checks                                          review rows
+===================  ======  ========  ==============================================  ============
+single_*             both    test      one channel per rate, commits between bursts,   R2 R4 R5 R12
+                                       R·C 16 with L_post 12 and W 4, 4 x 9 with
+                                       L_post 32 and W 4, 16 x 16, 16 x 1, 1 x 16, W 0
+live_change          both    test      live frequency and rate changes, disable,       R4 R5
+                                       commits on a disabled channel, late enable
+flush_end            both    test      flushes after blocks and during decoding,       corners
+                                       flush in WAIT_IDLE, NO_POSTAMBLE, LOST, fade
+isolation_*          both    test      same samples with and without random host       R6 R11 S2
+                                       activity, commit inside a sync word
+full_small           both    test      16 units on 8 channels restarted together,      R3 R8 S5
+                                       one channel 20 dB down, stalls without drops
+shapes_long          both    top-long  16 x 16 at every rate, 32-symbol patterns       R2
+full_large           large   top-long  48 channels at 4,800 sym/s restarted together   R3 R8
+mixed_large          large   top-long  40 channels of mixed rates, stalls              R3 R8 S5
+isolation_large_*    large   top-long  the isolation runs, 4 watched of 26 channels    R6
+===================  ======  ========  ==============================================  ============
+
+The model's own cases (``top_single``, ``top_rates``, ``top_reconfig``,
+``top_fade``) run in both builds in ``make test``.
+
+Review cases
+------------
+
+The cases in dv/top/review.py are directed at the review findings and the
+corner cases of the requirements. They compare with the model and, where
+named, also with the transmitted bits.
+
+=======================  =========================================================  ==========
+case                     checks                                                     rows
+=======================  =========================================================  ==========
+review_level_*           input levels from −40 to −3 dBFS decode without error      R1
+review_post_window       6 x 6 with L_post 32 and W 4, a refused 5 x 7                R2 R12
+review_no_postamble      NO_POSTAMBLE at MAX_BLOCKS                                 R12
+review_full_bursts       a full-length burst on every channel, pool at its limit    R8
+review_constant_run      1,024 symbols of constant data, then random data           S3
+review_weak_after_*      a strong burst at +Rs/8, then one 20 dB weaker at −Rs/8    S4
+review_slow_sink         TREADY at 25%, long bursts on two channels                 S5
+review_fade_preamble     a 30 dB fade over the prefix or sync word                  corners
+review_lost_burst        a fade longer than FADE_LIMIT                              corners
+review_adjacent_*        neighbours 20 dB stronger at 2.5 times the rate            corners
+review_doppler_*         ±Rs/8 at every rate                                        corners
+=======================  =========================================================  ==========
 
 Cover points
 ------------
