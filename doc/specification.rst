@@ -277,7 +277,9 @@ r = s·exp(−jπn/2), that is (s, 0), (0, −s), (−s, 0) or (0, s) for n mod 
 and while it is low both hold. In acquisition mode, when ``present`` rises
 (high on this sample, low on the channel's previous sample) W and P are
 cleared just before the update, so the averages of a previous burst cannot
-pull a new one. The mode for this rule is that of the last symbol emitted,
+pull a new one once ``present`` has fallen between them. After a burst 20 dB
+stronger, ``present`` takes about 30 symbols to fall, and a weaker burst that
+starts sooner is not cleared for (see the known issues). The mode for this rule is that of the last symbol emitted,
 acquisition before the first, and the previous sample's ``present`` is low
 after a restart. With the pulse centre at c samples, arg W = −2π·c/4.
 
