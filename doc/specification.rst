@@ -279,7 +279,7 @@ and while it is low both hold. In acquisition mode, when ``present`` rises
 cleared just before the update, so the averages of a previous burst cannot
 pull a new one once ``present`` has fallen between them. After a burst 20 dB
 stronger, ``present`` takes about 30 symbols to fall, and a weaker burst that
-starts sooner is not cleared for (see the known issues). The mode for this rule is that of the last symbol emitted,
+starts sooner still meets the first burst's averages (see the known issues). The mode for this rule is that of the last symbol emitted,
 acquisition before the first, and the previous sample's ``present`` is low
 after a restart. With the pulse centre at c samples, arg W = −2π·c/4.
 
