@@ -37,7 +37,7 @@ stage      work
 =========  ==========================================================
 P1         slot register, NCO context read, ``inject_valid``
 P2         NCO update and ``pend_*`` fields, quadrant mapping
-P3..P11    CORDIC, two rotation steps a stage
+P3..P19    CORDIC, one rotation step a stage
 C0         mixer output rounded, integrator read
 C2         integrator data, stages 1 and 2
 C3         stages 3 and 4
@@ -70,9 +70,12 @@ An entry whose CIC output completes a decimation period starts a job of 32
 beats. Beat p reads the coefficient pair {bank, p} and taps 2p and 2p+1 from
 the two banks at ring indices wp − 2p and wp − 2p − 1, one of which is always
 even. Taps past the channel's fill are replaced by zero, so a restarted
-channel sees an empty line without clearing it. The products are registered,
-summed in pairs and accumulated into 40 bits, and the result is rounded and
-saturated to 16 bits. A marker adds one beat after the job, so the APPLY item
+channel sees an empty line without clearing it. The selected taps and
+coefficients are registered before the multipliers. Each product is formed as
+two registered partial products over the upper and lower bytes of the sample,
+and the pair adder sums all four of a rail. The accumulator holds 40 bits in
+two 20-bit halves with a registered carry, the upper half one beat behind the
+lower. The result is rounded and saturated to 16 bits. A marker adds one beat after the job, so the APPLY item
 leaves after the last DATA item of the old set.
 
 The next entry is taken in the cycle of the job's last beat, so a job costs 33
@@ -143,16 +146,16 @@ The latency from the acceptance of a sample to the CHAN to PWR item stamped
 with it is:
 
 * up to NUM_CH + 3 cycles to the sample's slot;
-* 18 cycles through the slot pipeline and 4 through the queue;
+* 26 cycles through the slot pipeline and 4 through the queue;
 * the jobs ahead of it in the queue, at most 33·(NUM_CH − 1) cycles when every
   channel's output lands in one sweep;
-* 35 cycles for its own job, 6 through the MAC pipeline and 4 through the
+* 35 cycles for its own job, 8 through the MAC pipeline and 4 through the
   output queue.
 
-That is at most 34·NUM_CH + 37 cycles, 1,669 cycles for 48 channels
-(26 samples at S_min = 64) and 309 cycles for 8 channels. The testbench
-measured 1,620 cycles in the aligned cases of 48 channels.
-This share of D_APPLY is large. It is about 80% of the 32·S_min cycles that
+That is at most 34·NUM_CH + 47 cycles, 1,679 cycles for 48 channels
+(26 samples at S_min = 64) and 319 cycles for 8 channels. The testbench
+measured 1,630 cycles in the aligned cases of 48 channels.
+This share of D_APPLY is large. It is about 82% of the 32·S_min cycles that
 the specification allows for the whole chain to the framer at S_min = 64.
 
 Settled here

@@ -20,8 +20,7 @@ module rdm_chan_cordic
 
   localparam int unsigned XY_W = 20;  // 4x input plus CORDIC gain
   localparam int unsigned ANGLE_W = 24;  // 2^-22 turn
-  localparam int unsigned STEPS = 2;  // rotation steps per stage
-  localparam int unsigned STAGES = CORDIC_ITER / STEPS;
+  localparam int unsigned STAGES = CORDIC_ITER;
 
   function automatic logic signed [ANGLE_W-1:0] atan_step(int unsigned index);
     case (index)
@@ -100,29 +99,22 @@ module rdm_chan_cordic
   end
 
   // ROTATION STEPS
+  // One step a stage, because two chained steps put the sign of the first angle sum in front
+  // of the second add and missed the clock.
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     logic signed [XY_W-1:0]    x_next;
     logic signed [XY_W-1:0]    y_next;
     logic signed [ANGLE_W-1:0] z_next;
 
     always_comb begin
-      logic signed [XY_W-1:0] x_prev;
-      logic signed [XY_W-1:0] y_prev;
-      x_next = x_stage[stage];
-      y_next = y_stage[stage];
-      z_next = z_stage[stage];
-      for (int unsigned step = 0; step < STEPS; step++) begin
-        x_prev = x_next;
-        y_prev = y_next;
-        if (!z_next[ANGLE_W-1]) begin
-          x_next = x_prev - (y_prev >>> (stage * STEPS + step));
-          y_next = y_prev + (x_prev >>> (stage * STEPS + step));
-          z_next = z_next - atan_step(stage * STEPS + step);
-        end else begin
-          x_next = x_prev + (y_prev >>> (stage * STEPS + step));
-          y_next = y_prev - (x_prev >>> (stage * STEPS + step));
-          z_next = z_next + atan_step(stage * STEPS + step);
-        end
+      if (!z_stage[stage][ANGLE_W-1]) begin
+        x_next = x_stage[stage] - (y_stage[stage] >>> stage);
+        y_next = y_stage[stage] + (x_stage[stage] >>> stage);
+        z_next = z_stage[stage] - atan_step(stage);
+      end else begin
+        x_next = x_stage[stage] + (y_stage[stage] >>> stage);
+        y_next = y_stage[stage] - (x_stage[stage] >>> stage);
+        z_next = z_stage[stage] + atan_step(stage);
       end
     end
 

@@ -26,9 +26,15 @@ module rdm_chan_fifo #(
   logic              ram_read;
   logic [ WIDTH-1:0] ram_data;
   logic              write;
+  logic [  ADDR_W:0] stored_kept;
+  logic [  ADDR_W:0] stored_read;
 
-  assign full  = stored == (ADDR_W + 1)'(DEPTH);
+  assign full = stored == (ADDR_W + 1)'(DEPTH);
   assign write = push && !full;
+
+  // Both counts are ready before the late read decision picks one.
+  assign stored_kept = stored + (ADDR_W + 1)'(write);
+  assign stored_read = stored_kept - (ADDR_W + 1)'(1);
 
   rdm_ram_2p #(
       .DEPTH  (DEPTH),
@@ -53,12 +59,15 @@ module rdm_chan_fifo #(
   logic [WIDTH-1:0] entry_1;
   logic [WIDTH-1:0] entry_2;
   logic             take;
+  logic [      2:0] claimed;  // prefetch entries held or in flight
 
   assign take      = pop && head_valid;
   assign after_pop = held - 2'(take);
+  assign claimed   = 3'(held) + 3'(read_q1) + 3'(read_q2);
 
-  // Reads in flight count against the prefetch space, so the stage never overflows.
-  assign ram_read  = (stored != '0) && (3'(after_pop) + 3'(read_q1) + 3'(read_q2) < 3'd3);
+  // Reads in flight count against the prefetch space, so the stage never overflows. The test
+  // is made on flops with the pop applied last, because pop arrives late in the cycle.
+  assign ram_read  = (stored != '0) && ((claimed < 3'd3) || (take && claimed == 3'd3));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -75,7 +84,7 @@ module rdm_chan_fifo #(
       if (ram_read) begin
         read_ptr <= (read_ptr == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr + ADDR_W'(1);
       end
-      stored  <= stored + (ADDR_W + 1)'(write) - (ADDR_W + 1)'(ram_read);
+      stored  <= ram_read ? stored_read : stored_kept;
       read_q1 <= ram_read;
       read_q2 <= read_q1;
       held    <= after_pop + 2'(read_q2);

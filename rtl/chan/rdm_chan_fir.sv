@@ -41,6 +41,8 @@ module rdm_chan_fir
   localparam int unsigned LINE_A_W = CH_ADDR_W + RING_W - 1;
   localparam int unsigned CTX_W = RING_W + 1 + 2 + BANK_W;
   localparam int unsigned PROD_W = COEF_W + SAMP_W;
+  localparam int unsigned HALF_W = SAMP_W / 2;
+  localparam int unsigned PART_W = COEF_W + HALF_W + 1;  // signed coefficient by unsigned half
   localparam int unsigned ITEM_W = $bits(item_hdr_t) + 2 * SAMP_W;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CAP = OUT_DEPTH + 3;  // RAM and prefetch entries
@@ -95,12 +97,11 @@ module rdm_chan_fir
   assign pop       = head_valid && job_free && credit_ok;
 
   // CONTEXT STORE
-  fir_ctx_t            ctx_rd_data;
-  fir_ctx_t            ctx_next;
-  fir_ctx_t            fwd_ctx;
-  logic                fwd_valid;
-  logic     [CH_W-1:0] fwd_ch;
-  logic                ctx_wr_en;
+  fir_ctx_t ctx_rd_data;
+  fir_ctx_t ctx_next;
+  fir_ctx_t fwd_ctx;
+  logic     fwd_hit;  // the entry in b_ch follows one of the same channel
+  logic     ctx_wr_en;
 
   // A context read that meets the write of the entry before it returns unknown data, which
   // the forwarding path replaces.
@@ -148,7 +149,7 @@ module rdm_chan_fir
   logic           trigger;
   logic     [1:0] out_count;
 
-  assign ctx = (fwd_valid && fwd_ch == b_ch) ? fwd_ctx : ctx_rd_data;
+  assign ctx = fwd_hit ? fwd_ctx : ctx_rd_data;
 
   always_comb begin
     unique case (ctx.rate)
@@ -176,16 +177,17 @@ module rdm_chan_fir
     end
   end
 
+  // The channel compare is made a cycle early against the queue head. Only the cycle after a
+  // pop uses it, and then b_ch holds that head.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fwd_valid <= 1'b0;
+      fwd_hit <= 1'b0;
     end else begin
-      fwd_valid <= b_valid;
+      fwd_hit <= b_valid && (head_ch == b_ch);
     end
   end
 
   always_ff @(posedge clk) begin
-    fwd_ch  <= b_ch;
     fwd_ctx <= ctx_next;
   end
 
@@ -287,7 +289,7 @@ module rdm_chan_fir
   assign coef_addr = {job_bank, job_pair};
 
   // MAC PIPELINE SIDEBAND
-  localparam int unsigned BEAT_STAGES = 6;
+  localparam int unsigned BEAT_STAGES = 7;
 
   typedef struct packed {
     logic               mac;
@@ -346,10 +348,10 @@ module rdm_chan_fir
   logic signed [SAMP_W-1:0] x_even_q;
   logic signed [SAMP_W-1:0] x_odd_i;
   logic signed [SAMP_W-1:0] x_odd_q;
-  logic signed [PROD_W-1:0] prod_even_i;
-  logic signed [PROD_W-1:0] prod_even_q;
-  logic signed [PROD_W-1:0] prod_odd_i;
-  logic signed [PROD_W-1:0] prod_odd_q;
+  logic signed [COEF_W-1:0] operand_coef  [2];  // even, odd
+  logic signed [SAMP_W-1:0] operand_sample[4];  // even I, even Q, odd I, odd Q
+  logic signed [PART_W-1:0] part_upper    [4];
+  logic signed [PART_W-1:0] part_lower    [4];
 
   assign coef_even = coef_data[COEF_W-1:0];
   assign coef_odd  = coef_data[2*COEF_W-1:COEF_W];
@@ -372,11 +374,24 @@ module rdm_chan_fir
     x_odd_q  = sample_odd[LINE_W-1:SAMP_W];
   end
 
+  // Operands are registered ahead of the multipliers, so the tap select and the RAM outputs
+  // stay out of the multiply cycle.
   always_ff @(posedge clk) begin
-    prod_even_i <= coef_even * x_even_i;
-    prod_even_q <= coef_even * x_even_q;
-    prod_odd_i  <= coef_odd * x_odd_i;
-    prod_odd_q  <= coef_odd * x_odd_q;
+    operand_coef[0]   <= coef_even;
+    operand_coef[1]   <= coef_odd;
+    operand_sample[0] <= x_even_i;
+    operand_sample[1] <= x_even_q;
+    operand_sample[2] <= x_odd_i;
+    operand_sample[3] <= x_odd_q;
+  end
+
+  // Each product is taken as two partial products over the sample halves, which the pair adder
+  // sums, because a whole 18 x 16 product in one cycle left little margin.
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      part_upper[lane] <= operand_coef[lane/2] * $signed(operand_sample[lane][SAMP_W-1:HALF_W]);
+      part_lower[lane] <= operand_coef[lane/2] * $signed({1'b0, operand_sample[lane][HALF_W-1:0]});
+    end
   end
 
   // ACCUMULATE
@@ -385,20 +400,49 @@ module rdm_chan_fir
   logic signed [FIR_ACC_W-1:0] acc_i;
   logic signed [FIR_ACC_W-1:0] acc_q;
 
+  function automatic logic signed [PROD_W:0] product(logic signed [PART_W-1:0] upper,
+                                                     logic signed [PART_W-1:0] lower);
+    return ((PROD_W + 1)'(upper) <<< HALF_W) + (PROD_W + 1)'(lower);
+  endfunction
+
   always_ff @(posedge clk) begin
-    pair_i <= (PROD_W + 1)'(prod_even_i) + (PROD_W + 1)'(prod_odd_i);
-    pair_q <= (PROD_W + 1)'(prod_even_q) + (PROD_W + 1)'(prod_odd_q);
+    pair_i <= product(part_upper[0], part_lower[0]) + product(part_upper[2], part_lower[2]);
+    pair_q <= product(part_upper[1], part_lower[1]) + product(part_upper[3], part_lower[3]);
+  end
+
+  // The accumulator is split into halves with a registered carry. The upper half runs one beat
+  // behind the lower, and the lower half is held one cycle so that both meet at stage 7.
+  localparam int unsigned LOW_W = FIR_ACC_W / 2;
+  localparam int unsigned HIGH_W = FIR_ACC_W - LOW_W;
+
+  logic [FIR_ACC_W-1:0] pair_wide[2];
+  logic [    LOW_W-1:0] acc_low  [2];
+  logic [    LOW_W-1:0] acc_low_q[2];
+  logic                 low_carry[2];
+  logic [   HIGH_W-1:0] pair_high[2];
+  logic [   HIGH_W-1:0] acc_high [2];
+
+  assign pair_wide[0] = FIR_ACC_W'(pair_i);
+  assign pair_wide[1] = FIR_ACC_W'(pair_q);
+
+  always_ff @(posedge clk) begin
+    for (int unsigned rail = 0; rail < 2; rail++) begin
+      {low_carry[rail], acc_low[rail]} <= (LOW_W + 1)'(beat_pipe[5].first ? '0 : acc_low[rail])
+          + (LOW_W + 1)'(pair_wide[rail][LOW_W-1:0]);
+      pair_high[rail] <= pair_wide[rail][FIR_ACC_W-1:LOW_W];
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_pipe[4].first) begin
-      acc_i <= FIR_ACC_W'(pair_i);
-      acc_q <= FIR_ACC_W'(pair_q);
-    end else begin
-      acc_i <= acc_i + FIR_ACC_W'(pair_i);
-      acc_q <= acc_q + FIR_ACC_W'(pair_q);
+    for (int unsigned rail = 0; rail < 2; rail++) begin
+      acc_high[rail] <= (beat_pipe[6].first ? '0 : acc_high[rail]) + pair_high[rail]
+          + HIGH_W'(low_carry[rail]);
+      acc_low_q[rail] <= acc_low[rail];
     end
   end
+
+  assign acc_i = {acc_high[0], acc_low_q[0]};
+  assign acc_q = {acc_high[1], acc_low_q[1]};
 
   // ROUND AND SATURATE
   localparam int unsigned ROUND_W = FIR_ACC_W - FIR_SHIFT + 1;
@@ -423,8 +467,8 @@ module rdm_chan_fir
   logic                     item_data_beat;
   logic                     item_apply_beat;
 
-  assign item_data_beat  = beat_valid[5] && beat_pipe[5].mac && beat_pipe[5].last;
-  assign item_apply_beat = beat_valid[5] && beat_pipe[5].apply;
+  assign item_data_beat  = beat_valid[7] && beat_pipe[7].mac && beat_pipe[7].last;
+  assign item_apply_beat = beat_valid[7] && beat_pipe[7].apply;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -435,10 +479,10 @@ module rdm_chan_fir
   end
 
   always_ff @(posedge clk) begin
-    item_hdr.ch    <= beat_pipe[5].ch;
+    item_hdr.ch    <= beat_pipe[7].ch;
     item_hdr.kind  <= item_apply_beat ? KIND_APPLY : KIND_DATA;
-    item_hdr.flush <= item_apply_beat && beat_pipe[5].flush;
-    item_hdr.stamp <= beat_pipe[5].stamp;
+    item_hdr.flush <= item_apply_beat && beat_pipe[7].flush;
+    item_hdr.stamp <= beat_pipe[7].stamp;
     item_i         <= item_apply_beat ? '0 : round_sat(acc_i);
     item_q         <= item_apply_beat ? '0 : round_sat(acc_q);
   end

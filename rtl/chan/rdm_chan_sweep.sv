@@ -52,10 +52,10 @@ module rdm_chan_sweep
   // ACCEPTANCE
   logic              list_load;  // cycle after acceptance
   logic [NUM_CH-1:0] remaining;
-  logic              busy;
+  logic [NUM_CH-1:0] remaining_next;
+  logic              busy;  // list_load or any channel remaining
   logic              accept;
 
-  assign busy         = list_load || (|remaining);
   assign accept       = input_valid && !busy;
   assign sample_valid = accept;
   assign overrun      = input_valid && busy;
@@ -86,20 +86,33 @@ module rdm_chan_sweep
   assign gap_ok = sweep_started || (since_issue >= GAP_W'(REUSE_GAP - 1));
   assign issue  = (|remaining) && gap_ok;
 
+  always_comb begin
+    if (list_load) begin
+      remaining_next = active_en | inject_due;
+    end else if (issue) begin
+      remaining_next = remaining & ~lowest;
+    end else begin
+      remaining_next = remaining;
+    end
+  end
+
+  // Busy is registered from the next state to keep the wide OR of remaining out of overrun and
+  // sample_valid, which feed counters in control.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_load     <= 1'b0;
       remaining     <= '0;
+      busy          <= 1'b0;
       sweep_started <= 1'b0;
       since_issue   <= GAP_W'(REUSE_GAP);
     end else begin
       list_load <= accept;
+      remaining <= remaining_next;
+      busy      <= accept || (|remaining_next);
 
       if (list_load) begin
-        remaining     <= active_en | inject_due;
         sweep_started <= 1'b0;
       end else if (issue) begin
-        remaining     <= remaining & ~lowest;
         sweep_started <= 1'b1;
       end
 
