@@ -542,7 +542,7 @@ of a symbol stamped with it. Every unit design note bounds its own share of
 that latency at the minimum spacing, and the shares run in parallel where the
 units overlap. The longest chain is the aligned case, where every channel's
 symbol reaches the detector in one sweep. The channelizer's FIR then needs up
-to 1,669 cycles for 48 outputs and the detector sets the pace at about 92
+to 1,679 cycles for 48 outputs and the detector sets the pace at about 92
 cycles a symbol, so the last report comes about 4,600 cycles after its
 sample. At S_min = 64 (48 channels at 2,400 sym/s) that is about 72 samples,
 inside the 128 of D_APPLY.
