@@ -20,7 +20,7 @@ access has at least one wait cycle.
 access               waits for
 ===================  ====================================================
 global register      nothing (two cycles)
-counter              the counter pipeline (three cycles)
+counter              the counter pipeline (four cycles)
 stamp register       the stamp RAM read (three cycles)
 shadow word          a slot on the shadow port and its read data
 coefficient          ``coef.ack``
@@ -89,10 +89,25 @@ Counters
 --------
 
 Each per-channel counter table is a RAM with one read-modify-write pipeline
-of two stages and forwarding between back-to-back updates. A host read or
-clear takes the pipeline slot first and an event that meets it waits one
-cycle, so a read returns the count before the event and a clear leaves a
-count of 1. The global counters are flops with the same rules.
+and forwarding between back-to-back updates. Events and host operations
+enter through one register stage together, which keeps their order and keeps
+the APB decode off the RAM read address. A host read or clear then takes the
+pipeline slot first and an event that meets it waits one cycle, so a read
+returns the count before the event and a clear leaves a count of 1.
+
+The slot cycle also looks up the channel's written bit and whether the update
+ahead of it writes the same channel. Both are registered, so the update cycle
+holds only a select of the forwarded value, the RAM word or zero, and the
+increment. The increment adds to each byte a carry taken from an AND of the
+bytes below it. With the lookups in the update cycle and a plain 32-bit add,
+which synthesis builds as one ripple chain, the update missed the 61.44 MHz
+clock by 1.8 ns.
+
+The global counters (SAMPLE_COUNT, DROP_COUNT, OVERRUN_COUNT) are flops with
+the same rules. Each counts in bytes whose carries are registered with the
+count, so an event that arrives late in the cycle starts a carry chain of at
+most eight bits. SAMPLE_COUNT is kept beside the other two and passed to the
+apply handshake.
 
 Stores
 ------

@@ -1,3 +1,4 @@
+rtl/ctrl/rdm_ctrl_counter.sv
 rtl/ctrl/rdm_ctrl_shadow.sv
 rtl/ctrl/rdm_ctrl_count.sv
 rtl/ctrl/rdm_ctrl_admit.sv

@@ -397,7 +397,7 @@ module rdm_ctrl #(
 
         ST_COUNT: begin
           wait_count <= wait_count + 1'b1;
-          if (wait_count == 2'd1) begin
+          if (wait_count == 2'd2) begin
             done_rdata <= req_write ? '0 : count_rdata[2'(req_word - 4'd5)];
             apb_state  <= ST_DONE;
           end
@@ -539,17 +539,37 @@ module rdm_ctrl #(
     if (!rst_n) begin
       irq_status    <= '0;
       irq_enable    <= '0;
-      drop_count    <= '0;
-      overrun_count <= '0;
       irq           <= 1'b0;
     end else begin
       irq_status    <= irq_status_next;
       irq_enable    <= irq_enable_next;
-      drop_count    <= clear_drops ? 32'(outc.drop_valid) : drop_count + 32'(outc.drop_valid);
-      overrun_count <= clear_overruns ? 32'(sched.overrun) : overrun_count + 32'(sched.overrun);
       irq           <= (irq_status_next & irq_enable_next) != '0;
     end
   end
+
+  rdm_ctrl_counter u_drop_count (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear_drops),
+    .event_valid(outc.drop_valid),
+    .count      (drop_count)
+  );
+
+  rdm_ctrl_counter u_overrun_count (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear_overruns),
+    .event_valid(sched.overrun),
+    .count      (overrun_count)
+  );
+
+  rdm_ctrl_counter u_sample_count (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (1'b0),
+    .event_valid(sched.sample_valid),
+    .count      (sample_count)
+  );
 
   // SUB-UNITS
   logic             cmd_done;

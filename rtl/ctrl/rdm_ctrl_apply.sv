@@ -41,7 +41,7 @@ module rdm_ctrl_apply #(
   output rdm_pkg::rate_e                 pend_rate    [NUM_CH],
   output logic [PAGE_CNT_W-1:0]          pend_quota   [NUM_CH],
   output logic [rdm_pkg::NUM_BANKS-1:0]  bank_locked,
-  output logic [31:0]                    sample_count,
+  input  logic [31:0]                    sample_count,
   output logic                           apply_done,
   output logic                           late_report,
   output logic                           misorder
@@ -56,14 +56,14 @@ module rdm_ctrl_apply #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sample_count <= '0;
-      last_stamp   <= '0;
+      last_stamp <= '0;
     end else if (sched.sample_valid) begin
-      sample_count <= sample_count + 1'b1;
-      last_stamp   <= sample_count;
+      last_stamp <= sample_count;
     end
   end
 
+  // The count itself is kept in the parent beside the other event counters,
+  // which share its registered byte carries.
   assign sched.sample_count = sample_count;
 
   // PARK REPORT
