@@ -1,7 +1,7 @@
 Timing recovery (TIM)
 =====================
 
-Timing recovery is one in-order pipeline of seven stages shared by every
+Timing recovery is one in-order pipeline of eight stages shared by every
 channel. Each 4-sps sample reads its channel's context, updates the timing
 wave and the sample history, and, when it completes a symbol, runs four Farrow
 interpolators and the phase detector and loop. Every stage moves on one
@@ -19,11 +19,13 @@ S0     accept, interlock, read of both context RAMs
 S1     item register, I² and Q² (one multiplier pair)
 S2     registered context, history write back, emission test, framer
        feedback test, Farrow coefficients
-S3     (I² + Q²) >> 2 registered, W and P update, Horner step 1
-S4     E products Im(W)·COS and Re(W)·SIN, vote gate, Horner step 2
-S5     E sum and vote, Horner step 3 and rounding
-S6     loop update, output queue push
-S7     loop context write back
+S3     (I² + Q²) >> 2 registered, steps of W and P, Horner step 1
+S4     W and P updated, Horner step 2
+S5     E and vote gate reduced to carry-save pairs, Horner step 3 and
+       rounding
+S6     low halves of E and the gate, output queue push
+S7     high halves, vote
+S8     loop update and loop context write back
 =====  ==================================================================
 
 The position is kept relative to the current sample. The context holds
@@ -33,6 +35,22 @@ A sample with ``skip`` = 0 emits a symbol, after which
 ``skip`` = floor((mu + 32 + delta) / 8) − 1 and ``tau`` = ``tau`` + delta mod
 32. Every other sample decrements ``skip``.
 
+Every stage holds at most one carry chain of about 33 bits, because the
+synthesis builds wide adders as ripple chains. The averages of W and P take
+two stages. S3 registers the step (input − average) >> TW_K, zero for an
+absent sample, and S4 adds it to the average. The subtraction in S3 selects
+its upper half by the lower carry, because the rotation and the restart
+come before it.
+
+The phase detector never forms the products. Its rows are shifted copies of
+Im(W) and Re(W), one for each signed digit of COS and SIN, together with one
+row that holds the +1 of every negated copy. S5 reduces the 13 rows to two
+with carry-save adders. The vote gate is reduced in the same stage to a pair
+whose sum is |Re W| + |Im W| − (P >> VOTE_SHIFT) − 1. S6 adds the low halves
+(24 bits of E, 17 of the gate) and registers the carry, and S7 adds the high
+halves. E is negative when its high half is, and zero when both halves are.
+The gate is closed when the gate sum is −2 or less.
+
 The two ISI-free points come from the five previous samples in the history and
 the current one. With x(n) the current sample, x− uses x(n−5) to x(n−2) and x+
 uses x(n−3) to x(n). The four interpolators (I and Q of each point) share the
@@ -40,7 +58,9 @@ fraction mu = ``tau`` mod 8. The multiplies by mu are three-term shift-and-add
 sums.
 
 COS and SIN come from one quarter-wave table of nine hand-written entries,
-round(4096·cos(2πr/32)) for r = 0 to 8, with SIN[t] = COS[t − 8].
+round(4096·cos(2πr/32)) for r = 0 to 8, with SIN[t] = COS[t − 8]. The
+entries are written in canonical signed digits, at most six for an entry
+(3406 = 4096 − 1024 + 256 + 64 + 16 − 2).
 
 Context stores
 --------------
@@ -58,12 +78,14 @@ loop       NUM_CH × 169   W (2 × 32), P (32), tau, skip, mode of the last symb
                           flag, ACQ_STEP, N_TRACK, N_MAX, FADE_STEP
 =========  =============  ========================================================
 
-The history is written back from S2 and the loop context from S7. A read
-therefore waits for any cycle in which S2 or S7 holds an item, and the unit
-accepts an item at least every 3 cycles. A channel has at most one item in
-flight: an item is not accepted while an item of its channel is in S1 to S7.
-Its context read therefore sees the previous write back without forwarding,
-and back-to-back samples of one channel take 8 cycles each.
+The history is written back from S2 and the loop context from S8. A read
+therefore waits for any cycle in which S2 or S8 holds an item. Neither 2
+nor 8 is a multiple of 3, so the unit sustains one item every 3 cycles. The
+loop update feeds the RAM without a register to keep the write in S8. A
+channel has at most one item in flight: an item is not accepted while an
+item of its channel is in S1 to S8. Its context read therefore sees the
+previous write back without forwarding, and back-to-back samples of one
+channel take 9 cycles each.
 
 Reset clears the stage valid bits, the marker load state, the epoch bits and
 the output queue. The context RAMs are not reset. A channel's context is
@@ -81,7 +103,7 @@ j − consumed (mod 256) < F. Its mode is then bit F − 1 − (j − consumed) 
 history. Values one cycle old are safe, because within an epoch the consumed
 count only grows and the history bits of consumed symbols never change.
 
-The stall cannot deadlock. The item that emitted symbol j − F has left S7
+The stall cannot deadlock. The item that emitted symbol j − F has left S8
 before the waiting item was accepted, so that symbol is already in the output
 queue or downstream. The queue drains whatever the pipeline does, and the
 detector and framer do not depend on TIM's input side. If the framer has not
@@ -107,13 +129,13 @@ pipeline and behaves as follows.
 * S2 writes a zero history and toggles the channel's epoch bit.
 * S6 pushes the marker to the output queue. Its header is forwarded unchanged,
   and every data field, ``present``, ``level`` and ``track`` are zero.
-* S7 writes the cleared loop context: W = P = 0, tau = 0, skip = 7,
+* S8 writes the cleared loop context: W = P = 0, tau = 0, skip = 7,
   acquisition, counters zero, N = N_TRACK, symbol count 0 and the four timing
   fields.
 
-The loaded fields stay in one register until the marker leaves S6, so a second
-marker does not start its shadow read while a marker is in S1 to S6. Markers
-are rare, and this costs at most 6 cycles. With a free shadow port a marker
+The loaded fields stay in one register until the marker leaves S8, so a second
+marker does not start its shadow read while a marker is in S1 to S8. Markers
+are rare, and this costs at most 8 cycles. With a free shadow port a marker
 holds the input for about 5 cycles.
 
 Queues and latency
@@ -125,8 +147,8 @@ full queue, and the checker asserts that it never happens.
 
 An item reaches the output queue 7 cycles after it is accepted. Samples
 arrive at most one every 34 cycles, the FIR's output rate, while TIM
-takes one every 3 cycles (8 for one channel), so no backlog forms at S_min.
-TIM's share of the latency that D_APPLY must cover is therefore at most 15
+takes one every 3 cycles (9 for one channel), so no backlog forms at S_min.
+TIM's share of the latency that D_APPLY must cover is therefore at most 16
 cycles (the item ahead plus its own 7 stages), plus the output queue wait
 when the detector is slow.
 
@@ -166,16 +188,18 @@ model's. The run ends with a check that tracking steps, N doubling up to
 N_MAX and halving, gated votes, wave restarts and feedback stalls were all
 reached.
 
-Synthesis of the large build alone at the slow corner gives about 24,800
-cells with six 64×64 macros, and meets 16.28 ns with 0.11 ns to spare. The
-longest path is the 32 × 14 multiplier of the phase detector (S4), which can
-be split into two 16-bit halves summed in S5 if the margin is needed.
+Synthesis of the large build alone at the slow corner gives about 26,100
+cells with six 64×64 macros. The worst register-to-register slack at
+16.28 ns is 3.6 ns, in Horner step 2 of the Farrow interpolators, and every
+path of the wave and the phase detector has more than 4.5 ns. The input
+handshake reaches ``in.ready`` with 1.1 ns to spare, because the input and
+output delays of the constraints leave that path 2.9 ns.
 
 ===============================  ==================================
 measure                          seed 1, each build
 ===============================  ==================================
 symbols compared                 about 8,300
 markers compared                 about 470, half of them flushes
-feedback stall cycles            about 115,000
-symbols released at the F limit  about 980
+feedback stall cycles            about 106,000
+symbols released at the F limit  about 935
 ===============================  ==================================

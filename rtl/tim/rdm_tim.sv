@@ -15,7 +15,7 @@ module rdm_tim
 );
 
   localparam int unsigned ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 8;
   localparam int unsigned HIST_W = $bits(tim_hist_ctx_t);
   localparam int unsigned LOOP_W = $bits(tim_loop_ctx_t);
   localparam int unsigned PROD_SQ_W = 2 * SAMP_W - 1;
@@ -38,6 +38,11 @@ module rdm_tim
   tim_item_t            s5_item;
   tim_item_t            s6_item;
   logic      [CH_W-1:0] s7_ch;
+  logic      [CH_W-1:0] s8_ch;
+  logic                 s7_marker;
+  logic                 s8_marker;
+  logic                 s7_present;
+  logic                 s8_present;
 
   assign stage_ch[0]     = in.hdr.ch;
   assign stage_ch[1]     = s1_item.hdr.ch;
@@ -47,6 +52,7 @@ module rdm_tim
   assign stage_ch[5]     = s5_item.hdr.ch;
   assign stage_ch[6]     = s6_item.hdr.ch;
   assign stage_ch[7]     = s7_ch;
+  assign stage_ch[8]     = s8_ch;
 
   assign stage_marker[1] = s1_item.hdr.kind == KIND_APPLY;
   assign stage_marker[2] = s2_item.hdr.kind == KIND_APPLY;
@@ -54,7 +60,8 @@ module rdm_tim
   assign stage_marker[4] = s4_item.hdr.kind == KIND_APPLY;
   assign stage_marker[5] = s5_item.hdr.kind == KIND_APPLY;
   assign stage_marker[6] = s6_item.hdr.kind == KIND_APPLY;
-  assign stage_marker[7] = 1'b0;
+  assign stage_marker[7] = s7_marker;
+  assign stage_marker[8] = s8_marker;
 
   // A channel has at most one item in flight, so every context read sees the last write.
   always_comb begin
@@ -94,7 +101,7 @@ module rdm_tim
 
   load_state_e            load_state;
   logic        [CH_W-1:0] load_ch;
-  tim_cfg_t               load_cfg;  // held until the marker leaves S6
+  tim_cfg_t               load_cfg;  // held until the marker leaves S8
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,15 +151,15 @@ module rdm_tim
   logic                       loop_write;
   logic          [ADDR_W-1:0] read_addr;
   logic          [ADDR_W-1:0] s2_addr;
-  logic          [ADDR_W-1:0] s7_addr;
+  logic          [ADDR_W-1:0] s8_addr;
   tim_hist_ctx_t              hist_rdata;
   tim_hist_ctx_t              hist_wdata;
   tim_loop_ctx_t              loop_rdata;
-  tim_loop_ctx_t              s7_loop;
+  tim_loop_ctx_t              loop_wdata;
 
   assign read_addr  = in.hdr.ch[ADDR_W-1:0];
   assign s2_addr    = s2_item.hdr.ch[ADDR_W-1:0];
-  assign s7_addr    = s7_ch[ADDR_W-1:0];
+  assign s8_addr    = s8_ch[ADDR_W-1:0];
   assign hist_write = stage_valid[2] && advance;
   assign loop_write = stage_valid[STAGES] && advance;
 
@@ -176,8 +183,8 @@ module rdm_tim
       .clk  (clk),
       .en   (accept || loop_write),
       .we   (loop_write),
-      .addr (loop_write ? s7_addr : read_addr),
-      .wdata(s7_loop),
+      .addr (loop_write ? s8_addr : read_addr),
+      .wdata(loop_wdata),
       .wmask({LOOP_W{1'b1}}),
       .rdata(loop_rdata)
   );
@@ -348,7 +355,7 @@ module rdm_tim
       .result(s6_xp_q)
   );
 
-  // S3: TIMING WAVE
+  // S3 AND S4: TIMING WAVE
   tim_loop_ctx_t            s3_loop;
   logic          [SQ_W-1:0] s3_square;
   logic          [     1:0] s3_phase;
@@ -356,7 +363,6 @@ module rdm_tim
   logic                     s3_emit;
   logic                     s3_track;
   logic                     s3_clear;
-  tim_loop_ctx_t            s3_loop_next;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -378,6 +384,8 @@ module rdm_tim
   logic        [ PWR_W-1:0] wave_pwr;
 
   rdm_tim_wave u_wave (
+      .clk      (clk),
+      .enable   (advance),
       .square   (s3_square),
       .phase    (s3_phase),
       .present  (s3_item.present),
@@ -390,78 +398,85 @@ module rdm_tim
       .pwr_next (wave_pwr)
   );
 
-  always_comb begin
-    s3_loop_next      = s3_loop;
-    s3_loop_next.w_re = wave_re;
-    s3_loop_next.w_im = wave_im;
-    s3_loop_next.pwr  = wave_pwr;
-  end
-
-  // S4 TO S6: PHASE DETECTOR
   tim_loop_ctx_t s4_loop;
-  tim_loop_ctx_t s5_loop;
-  tim_loop_ctx_t s6_loop;
+  tim_loop_ctx_t s4_loop_next;
   logic          s4_emit;
-  logic          s5_emit;
-  logic          s6_emit;
   logic          s4_track;
-  logic          s5_track;
-  logic          s6_track;
-  logic          s6_vote_up;
-  logic          s6_vote_down;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       s4_item  <= s3_item;
-      s4_loop  <= s3_loop_next;
+      s4_loop  <= s3_loop;
       s4_emit  <= s3_emit;
       s4_track <= s3_track;
-      s5_item  <= s4_item;
-      s5_loop  <= s4_loop;
-      s5_emit  <= s4_emit;
-      s5_track <= s4_track;
-      s6_item  <= s5_item;
-      s6_loop  <= s5_loop;
-      s6_emit  <= s5_emit;
-      s6_track <= s5_track;
+    end
+  end
+
+  always_comb begin
+    s4_loop_next      = s4_loop;
+    s4_loop_next.w_re = wave_re;
+    s4_loop_next.w_im = wave_im;
+    s4_loop_next.pwr  = wave_pwr;
+  end
+
+  // S5 TO S7: PHASE DETECTOR
+  tim_loop_ctx_t s5_loop;
+  tim_loop_ctx_t s6_loop;
+  tim_loop_ctx_t s7_loop;
+  tim_loop_ctx_t s8_loop;
+  logic          s5_emit;
+  logic          s6_emit;
+  logic          s7_emit;
+  logic          s8_emit;
+  logic          s5_track;
+  logic          s6_track;
+  logic          s7_track;
+  logic          s8_track;
+  logic          s8_vote_up;
+  logic          s8_vote_down;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s5_item    <= s4_item;
+      s5_loop    <= s4_loop_next;
+      s5_emit    <= s4_emit;
+      s5_track   <= s4_track;
+      s6_item    <= s5_item;
+      s6_loop    <= s5_loop;
+      s6_emit    <= s5_emit;
+      s6_track   <= s5_track;
+      s7_ch      <= s6_item.hdr.ch;
+      s7_marker  <= stage_marker[6];
+      s7_present <= s6_item.present;
+      s7_loop    <= s6_loop;
+      s7_emit    <= s6_emit;
+      s7_track   <= s6_track;
+      s8_ch      <= s7_ch;
+      s8_marker  <= s7_marker;
+      s8_present <= s7_present;
+      s8_loop    <= s7_loop;
+      s8_emit    <= s7_emit;
+      s8_track   <= s7_track;
     end
   end
 
   rdm_tim_ped u_ped (
       .clk      (clk),
       .enable   (advance),
-      .w_re     (s4_loop.w_re),
-      .w_im     (s4_loop.w_im),
-      .pwr      (s4_loop.pwr),
-      .tau      (s3_loop.tau),
-      .vote_up  (s6_vote_up),
-      .vote_down(s6_vote_down)
+      .w_re     (s5_loop.w_re),
+      .w_im     (s5_loop.w_im),
+      .pwr      (s5_loop.pwr),
+      .tau      (s5_loop.tau),
+      .vote_up  (s8_vote_up),
+      .vote_down(s8_vote_down)
   );
 
-  // S6: LOOP UPDATE AND OUTPUT
-  tim_loop_ctx_t s6_loop_next;
-  tim_sym_t      s6_sym;
-  logic          s6_push;
-  logic          queue_full;
-  logic          queue_overflow;
-  tim_sym_t      queue_head;
-
-  rdm_tim_loop u_loop (
-      .ctx      (s6_loop),
-      .emit     (s6_emit),
-      .track    (s6_track),
-      .present  (s6_item.present),
-      .vote_up  (s6_vote_up),
-      .vote_down(s6_vote_down),
-      .ctx_next (s6_loop_next)
-  );
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      s7_ch   <= s6_item.hdr.ch;
-      s7_loop <= stage_marker[6] ? restart_ctx(load_cfg) : s6_loop_next;
-    end
-  end
+  // S6: OUTPUT
+  tim_sym_t s6_sym;
+  logic     s6_push;
+  logic     queue_full;
+  logic     queue_overflow;
+  tim_sym_t queue_head;
 
   always_comb begin
     s6_sym     = '0;
@@ -501,5 +516,22 @@ module rdm_tim
   assign out.level   = queue_head.level;
   assign out.track   = queue_head.track;
   assign overflow    = queue_overflow;
+
+  // S8: LOOP UPDATE AND WRITE BACK
+  // The loop context goes to the RAM straight from the update, without a register, so that
+  // the write stays in S8 and the input keeps its cadence of one item every 3 cycles.
+  tim_loop_ctx_t s8_loop_next;
+
+  rdm_tim_loop u_loop (
+      .ctx      (s8_loop),
+      .emit     (s8_emit),
+      .track    (s8_track),
+      .present  (s8_present),
+      .vote_up  (s8_vote_up),
+      .vote_down(s8_vote_down),
+      .ctx_next (s8_loop_next)
+  );
+
+  assign loop_wdata = stage_marker[8] ? restart_ctx(load_cfg) : s8_loop_next;
 
 endmodule
