@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults and append them to mutants.tsv (python3 dv/mutants/draw.py COUNT)."""
+"""Draw one-line RTL faults and append them to mutants.tsv (python3 dv/mutants/draw.py COUNT [KIND])."""
 import re
 import subprocess
 import sys
@@ -122,6 +122,7 @@ def candidate_lines():
 
 def main():
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    only_kind = sys.argv[2] if len(sys.argv) > 2 else None
     rows = [line.split("\t") for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
     taken = {(row[1], row[2]) for row in rows[1:]}
     next_id = 1 + max([int(row[0][1:]) for row in rows[1:]] or [0])
@@ -130,6 +131,8 @@ def main():
                            capture_output=True, text=True, check=True).stdout.split()
     added = []
     per_kind = {"control": count // 2, "datapath": count - count // 2}
+    if only_kind:
+        per_kind = {"control": 0, "datapath": 0, only_kind: count}
     for entry in drawn:
         if len(added) == count:
             break

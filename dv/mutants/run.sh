@@ -32,12 +32,12 @@ import os
 path = os.environ["MUTANT_FILE"]
 number = int(os.environ["MUTANT_LINE"]) - 1
 lines = open(path).read().split("\n")
-# A line that moved since the draw is found again by its text when it is unique in the file.
+# A line that moved since the draw is found again by its text, the nearest copy first.
 if number >= len(lines) or lines[number].strip() != os.environ["MUTANT_OLD"]:
     matches = [index for index, line in enumerate(lines) if line.strip() == os.environ["MUTANT_OLD"]]
-    if len(matches) != 1:
+    if not matches:
         raise SystemExit(1)
-    number = matches[0]
+    number = min(matches, key=lambda index: abs(index - number))
 text = lines[number]
 lines[number] = text[:len(text) - len(text.lstrip())] + os.environ["MUTANT_NEW"]
 open(path, "w").write("\n".join(lines))
