@@ -32,6 +32,7 @@ module rdm_chan_sweep
 );
 
   localparam int unsigned GAP_W = $clog2(REUSE_GAP + 1);
+  localparam int unsigned PREFIX_LEVELS = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
   // INPUT REGISTER
   logic              input_valid;
@@ -82,7 +83,18 @@ module rdm_chan_sweep
   logic              gap_ok;
   logic              issue;
 
-  assign lowest = remaining & (~remaining + NUM_CH'(1));
+  // Lowest channel left by a prefix OR of log depth, because the sweep list is
+  // too wide for a carry chain in one cycle.
+  logic [NUM_CH-1:0] below [PREFIX_LEVELS+1];
+
+  always_comb begin
+    below[0] = remaining << 1;
+    for (int unsigned level = 0; level < PREFIX_LEVELS; level++) begin
+      below[level+1] = below[level] | (below[level] << (1 << level));
+    end
+  end
+
+  assign lowest = remaining & ~below[PREFIX_LEVELS];
   assign gap_ok = sweep_started || (since_issue >= GAP_W'(REUSE_GAP - 1));
   assign issue  = (|remaining) && gap_ok;
 
@@ -90,7 +102,7 @@ module rdm_chan_sweep
     if (list_load) begin
       remaining_next = active_en | inject_due;
     end else if (issue) begin
-      remaining_next = remaining & ~lowest;
+      remaining_next = remaining & below[PREFIX_LEVELS];
     end else begin
       remaining_next = remaining;
     end
