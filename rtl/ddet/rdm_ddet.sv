@@ -20,6 +20,7 @@ module rdm_ddet
   localparam int unsigned MUL_W      = 21;
   localparam int unsigned PROD_W     = 2 * MUL_W;
   localparam int unsigned MUL_SPLIT  = 11;
+  localparam int unsigned HALF_W     = 21;   // wide sums are split here with a registered carry
   localparam int unsigned XY_W       = 22;
   localparam int unsigned ANGLE_W    = 24;
   localparam int unsigned CTX_W      = 2 * ZAVG_W + 2 * Y_W + 1;
@@ -55,6 +56,7 @@ module rdm_ddet
     ST_ZMUL,
     ST_ZDIFF,
     ST_ZAVG,
+    ST_ZHIGH,
     ST_ZABS,
     ST_NORM,
     ST_SHIFT,
@@ -63,6 +65,7 @@ module rdm_ddet
     ST_ROT2,
     ST_TMUL,
     ST_DMUL,
+    ST_DSUM,
     ST_SCALE,
     ST_CLAMP,
     ST_UMUL,
@@ -110,6 +113,13 @@ module rdm_ddet
   logic signed [Y_W-1:0]       y_q;
   logic signed [D_W-1:0]       d_i;
   logic signed [D_W-1:0]       d_q;
+  logic [PROD_W-1:0]           mul_out_inv;  // the subtrahend, inverted at its own width
+  logic [HALF_W:0]             d_lo_i;       // low half with its carry
+  logic [HALF_W:0]             d_lo_q;
+  logic [PROD_W-HALF_W-1:0]    d_hi_a_i;
+  logic [PROD_W-HALF_W-1:0]    d_hi_b_i;
+  logic [PROD_W-HALF_W-1:0]    d_hi_a_q;
+  logic [PROD_W-HALF_W-1:0]    d_hi_b_q;
   logic signed [DET_PRE_W-1:0] d1_i;
   logic signed [DET_PRE_W-1:0] d1_q;
   logic signed [SOFT_W-1:0]    soft_i;
@@ -173,6 +183,12 @@ module rdm_ddet
   logic signed [ZAVG_W-1:0] zbase_q_q;
   logic signed [ZAVG_W:0]   zdiff_i_q;
   logic signed [ZAVG_W:0]   zdiff_q_q;
+  logic [HALF_W:0]          zsum_lo_i;
+  logic [HALF_W:0]          zsum_lo_q;
+  logic [ZAVG_W-HALF_W:0]   zsum_hi_a_i;
+  logic [ZAVG_W-HALF_W:0]   zsum_hi_b_i;
+  logic [ZAVG_W-HALF_W:0]   zsum_hi_a_q;
+  logic [ZAVG_W-HALF_W:0]   zsum_hi_b_q;
   logic [ZAVG_W-1:0]        zmag_i_q;
   logic [ZAVG_W-1:0]        zmag_q_q;
   logic [ZAVG_W-1:0] zmag_i;
@@ -303,11 +319,12 @@ module rdm_ddet
             step  <= '0;
             state <= (state == ST_ZMUL) ? ST_ZDIFF :
                      (state == ST_TMUL) ? ST_DMUL :
-                     (state == ST_DMUL) ? ST_SCALE : ST_EMIT;
+                     (state == ST_DMUL) ? ST_DSUM : ST_EMIT;
           end
         end
         ST_ZDIFF: state <= ST_ZAVG;
-        ST_ZAVG:  state <= ST_ZABS;
+        ST_ZAVG:  state <= ST_ZHIGH;
+        ST_ZHIGH: state <= ST_ZABS;
         ST_ZABS:  state <= ST_NORM;
         ST_NORM:  state <= ST_SHIFT;
         ST_SHIFT: state <= ST_VEC;
@@ -326,6 +343,7 @@ module rdm_ddet
             state <= ST_TMUL;
           end
         end
+        ST_DSUM:  state <= ST_SCALE;
         ST_SCALE: state <= ST_CLAMP;
         ST_CLAMP: state <= ST_UMUL;
         default:  state <= ST_IDLE;
@@ -351,9 +369,11 @@ module rdm_ddet
   always_ff @(posedge clk) begin
     if (state == ST_READ && step == 3'd1) begin
       {zavg_i, zavg_q, yprev_i, yprev_q, present_prev} <= ctx_rd_data;
-    end else if (state == ST_ZAVG && present) begin
-      zavg_i <= ZAVG_W'((ZAVG_W + 1)'(zbase_i_q) + zdiff_i_q);
-      zavg_q <= ZAVG_W'((ZAVG_W + 1)'(zbase_q_q) + zdiff_q_q);
+    end else if (state == ST_ZHIGH && present) begin
+      zavg_i <= ZAVG_W'({zsum_hi_a_i + zsum_hi_b_i + (ZAVG_W + 1 - HALF_W)'(zsum_lo_i[HALF_W]),
+                         zsum_lo_i[HALF_W-1:0]});
+      zavg_q <= ZAVG_W'({zsum_hi_a_q + zsum_hi_b_q + (ZAVG_W + 1 - HALF_W)'(zsum_lo_q[HALF_W]),
+                         zsum_lo_q[HALF_W-1:0]});
     end
   end
 
@@ -439,13 +459,27 @@ module rdm_ddet
     zdiff_q = ((ZAVG_W + 1)'(z_q) - (ZAVG_W + 1)'(zbase_q)) >>> DOP_K;
   end
 
-  // The difference and the sum of the leaky average take a cycle each.
+  // The difference takes a cycle, and the sum two with a registered carry.
+  logic [ZAVG_W:0] zbase_i_ext;
+  logic [ZAVG_W:0] zbase_q_ext;
+
+  assign zbase_i_ext = (ZAVG_W + 1)'(zbase_i_q);
+  assign zbase_q_ext = (ZAVG_W + 1)'(zbase_q_q);
+
   always_ff @(posedge clk) begin
     if (state == ST_ZDIFF) begin
       zbase_i_q <= zbase_i;
       zbase_q_q <= zbase_q;
       zdiff_i_q <= zdiff_i;
       zdiff_q_q <= zdiff_q;
+    end
+    if (state == ST_ZAVG) begin
+      zsum_lo_i   <= (HALF_W + 1)'(zbase_i_ext[HALF_W-1:0]) + (HALF_W + 1)'(zdiff_i_q[HALF_W-1:0]);
+      zsum_lo_q   <= (HALF_W + 1)'(zbase_q_ext[HALF_W-1:0]) + (HALF_W + 1)'(zdiff_q_q[HALF_W-1:0]);
+      zsum_hi_a_i <= zbase_i_ext[ZAVG_W:HALF_W];
+      zsum_hi_b_i <= zdiff_i_q[ZAVG_W:HALF_W];
+      zsum_hi_a_q <= zbase_q_ext[ZAVG_W:HALF_W];
+      zsum_hi_b_q <= zdiff_q_q[ZAVG_W:HALF_W];
     end
   end
 
@@ -552,10 +586,21 @@ module rdm_ddet
   end
 
   // DIFFERENTIAL DETECTION
+  assign mul_out_inv = ~mul_out;
+
   always_ff @(posedge clk) begin
     if (state == ST_DMUL && step == 3'd6) begin
-      d_i <= D_W'(prod[0] + prod[1]);
-      d_q <= D_W'(prod[2] - mul_out);
+      d_lo_i <= (HALF_W + 1)'(prod[0][HALF_W-1:0]) + (HALF_W + 1)'(prod[1][HALF_W-1:0]);
+      d_lo_q <= (HALF_W + 1)'(prod[2][HALF_W-1:0]) + (HALF_W + 1)'(mul_out_inv[HALF_W-1:0]) +
+                (HALF_W + 1)'(1);
+      d_hi_a_i <= prod[0][PROD_W-1:HALF_W];
+      d_hi_b_i <= prod[1][PROD_W-1:HALF_W];
+      d_hi_a_q <= prod[2][PROD_W-1:HALF_W];
+      d_hi_b_q <= mul_out_inv[PROD_W-1:HALF_W];
+    end
+    if (state == ST_DSUM) begin
+      d_i <= D_W'({d_hi_a_i + d_hi_b_i + (PROD_W - HALF_W)'(d_lo_i[HALF_W]), d_lo_i[HALF_W-1:0]});
+      d_q <= D_W'({d_hi_a_q + d_hi_b_q + (PROD_W - HALF_W)'(d_lo_q[HALF_W]), d_lo_q[HALF_W-1:0]});
     end
   end
 
