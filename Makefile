@@ -132,9 +132,14 @@ $(RESULTS)/test/model.result: FORCE
 	@$(CHECK) $@ test/model 900 "" -- python3 -m pytest -q -p no:cacheprovider dv/model \
 	  --junitxml=$(RESULTS)/test/model.junit.xml
 
-# Top-level harness tests add their result files to TEST_RESULTS here.
+# Top-level harness tests add their result files to TEST_RESULTS here. A TESTS list given on
+# the command line runs those benches only.
+UNIT_RESULTS := $(TEST_RESULTS)
 -include dv/top/top.mk
 -include dv/top/review.mk
+ifneq ($(origin TESTS),file)
+TEST_RESULTS := $(UNIT_RESULTS)
+endif
 
 test: $(TEST_RESULTS)
 	@$(SUMMARY) test $^
