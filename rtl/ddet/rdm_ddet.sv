@@ -455,11 +455,12 @@ module rdm_ddet
       zbase_i = zavg_i;
       zbase_q = zavg_q;
     end
-    zdiff_i = ((ZAVG_W + 1)'(z_i) - (ZAVG_W + 1)'(zbase_i)) >>> DOP_K;
-    zdiff_q = ((ZAVG_W + 1)'(z_q) - (ZAVG_W + 1)'(zbase_q)) >>> DOP_K;
+    zdiff_i = ((ZAVG_W + 1)'(z_i) - (ZAVG_W + 1)'(zbase_i_q)) >>> DOP_K;
+    zdiff_q = ((ZAVG_W + 1)'(z_q) - (ZAVG_W + 1)'(zbase_q_q)) >>> DOP_K;
   end
 
-  // The difference takes a cycle, and the sum two with a registered carry.
+  // The base is chosen with the products, the difference takes a cycle, and the
+  // sum two with a registered carry.
   logic [ZAVG_W:0] zbase_i_ext;
   logic [ZAVG_W:0] zbase_q_ext;
 
@@ -467,9 +468,11 @@ module rdm_ddet
   assign zbase_q_ext = (ZAVG_W + 1)'(zbase_q_q);
 
   always_ff @(posedge clk) begin
-    if (state == ST_ZDIFF) begin
+    if (state == ST_ZMUL && step == 3'd6) begin
       zbase_i_q <= zbase_i;
       zbase_q_q <= zbase_q;
+    end
+    if (state == ST_ZDIFF) begin
       zdiff_i_q <= zdiff_i;
       zdiff_q_q <= zdiff_q;
     end
