@@ -127,6 +127,12 @@ We measure them as follows.
 Floating-point results
 ----------------------
 
+The table below was run with a Doppler average of 16 symbols. With the
+average of 64 symbols that the specification now states, the same command
+gave at 9,600 sym/s and 11 dB: 72 errors in 20,160 bits (3.6e-3) on seed 1
+and 108 in 20,160 (5.4e-3) on seed 2 under fading, and 0 in 20,160 in AWGN,
+with every burst detected.
+
 These were run with ``python3 -m rdm_model.ber`` (carrier offset Rs/16) and
 the model's own tests. Missed bursts are included in the errors.
 
