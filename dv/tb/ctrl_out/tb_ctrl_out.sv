@@ -361,6 +361,8 @@ module tb_ctrl_out;
   load_t       load_queue   [3][$];
   load_t       load_pending [3][$];
   int unsigned loads_checked = 0;
+  int unsigned load_wait     [3];   // cycles the oldest request of a port has waited
+  int unsigned load_wait_max [3];
 
   task automatic shadow_load(int unsigned ch);
     for (int word = 0; word < 12; word++) begin
@@ -406,6 +408,14 @@ module tb_ctrl_out;
       end
       if (gnt) begin
         load_pending[unit].push_back(load_queue[unit].pop_front());
+      end
+
+      // Every unit port must be served while the others keep requesting.
+      if (!rst_n || gnt || load_queue[unit].size() == 0) begin
+        load_wait[unit] = 0;
+      end else begin
+        load_wait[unit]++;
+        if (load_wait[unit] > load_wait_max[unit]) load_wait_max[unit] = load_wait[unit];
       end
     end
 

@@ -412,6 +412,13 @@ initial begin
   case_reset_in_traffic();
   check(apb_max_wait < 256, $sformatf("longest APB wait %0d cycles", apb_max_wait));
   check(loads_checked > 0, "no shadow loads checked");
+  for (int unit = 0; unit < 3; unit++) begin
+    check(load_queue[unit].size() == 0 && load_pending[unit].size() == 0,
+          $sformatf("shadow port %0d still holds %0d requests and %0d reads at the end", unit,
+                    load_queue[unit].size(), load_pending[unit].size()));
+    check(load_wait_max[unit] <= 32,
+          $sformatf("shadow port %0d waited %0d cycles for a grant", unit, load_wait_max[unit]));
+  end
   check(board.errors == 0, $sformatf("%0d scoreboard errors", board.errors));
   $display("tb_ctrl_out: %0d checks, %0d errors, %0d injections, %0d shadow loads, %0d bursts delivered",
            checks, errors, injections, loads_checked, delivered_total + board.delivered);
