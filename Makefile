@@ -137,6 +137,7 @@ $(RESULTS)/test/model.result: FORCE
 UNIT_RESULTS := $(TEST_RESULTS)
 -include dv/top/top.mk
 -include dv/top/review.mk
+include formal/formal.mk
 ifneq ($(origin TESTS),file)
 TEST_RESULTS := $(UNIT_RESULTS)
 endif

@@ -1,0 +1,35 @@
+// Binds the apply handshake checker into every rdm_ctrl instance.
+bind rdm_ctrl rdm_ctrl_apply_chk #(
+  .NUM_CH(NUM_CH)
+) u_apply_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .psel          (psel),
+  .penable       (penable),
+  .pwrite        (pwrite),
+  .paddr         (paddr),
+  .pwdata        (pwdata),
+  .pready        (pready),
+  .pslverr       (pslverr),
+  .irq_status    (irq_status),
+  .state         (state),
+  .cmd_done      (cmd_done),
+  .store_write   (shadow_write),
+  .store_ch      (req_ch),
+  .sample_valid  (sched.sample_valid),
+  .sample_count  (sched.sample_count),
+  .active_en     (sched.active_en),
+  .inject_due    (sched.inject_due),
+  .inject_valid  (sched.inject_valid),
+  .inject_ch     (sched.inject_ch),
+  .report_valid  (park.report_valid),
+  .report_ch     (park.report_ch),
+  .report_stamp  (park.report_stamp),
+  .retire_valid  (outc.retire_valid),
+  .retire_ch     (outc.retire_ch),
+  .unit_gnt      ({shadow_frm.gnt, shadow_tim.gnt, shadow_pwr.gnt}),
+  .unit_ch       ({shadow_frm.ch, shadow_tim.ch, shadow_pwr.ch}),
+  .unit_word     ({shadow_frm.word, shadow_tim.word, shadow_pwr.word}),
+  .unit_rvalid   ({shadow_frm.rvalid, shadow_tim.rvalid, shadow_pwr.rvalid}),
+  .unit_rdata    ({shadow_frm.rdata, shadow_tim.rdata, shadow_pwr.rdata})
+);

@@ -1,0 +1,2 @@
+formal/rdm_ctrl_apply_chk.sv
+formal/rdm_ctrl_apply_bind.sv
