@@ -5,3 +5,4 @@
 -f rtl/chan/rdm_chan_chk.f
 dv/tb/chan/tb_chan_ref_pkg.sv
 dv/tb/chan/tb_chan.sv
+-f formal/rdm_chan_sweep_chk.f

@@ -9,3 +9,4 @@
 dv/tb/ctrl_out/rdm_regs_pkg.sv
 dv/tb/ctrl_out/tb_ctrl_out_sb.sv
 dv/tb/ctrl_out/tb_ctrl_out.sv
+-f formal/rdm_ctrl_apply_chk.f
