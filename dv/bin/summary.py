@@ -72,7 +72,12 @@ def main():
                 print(f"  {name}: FAILED {note}")
             else:
                 print(f"  {name}: failed, known issue ({reason})")
-    print(f"{passed} passed, {failed} failed")
+    # Known issues run and fail as listed; they are reported above and counted apart, so
+    # that the closing line counts the failures that fail the build.
+    known = failed - unexpected
+    if known:
+        print(f"{known} known issues failed as listed in dv/known_issues.txt")
+    print(f"{passed} passed, {unexpected} failed")
     return 1 if unexpected else 0
 
 
