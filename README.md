@@ -169,6 +169,8 @@ in dv/known_issues.txt. The other open points are these.
   the case.
 - Counter events arriving every cycle can be lost in control; events are
   spaced in every test.
+- `bash .ci/run` takes about 19 minutes on 8 cores, above the ten-minute aim
+  for CI at this stage; the top-level share is most of it.
 - Not built yet: top-level reset in mid-traffic, top-level drops at a stalled
   sink (the output testbench covers them at unit level), counter checks
   across resets, line and branch coverage, `make pnr`.
