@@ -51,7 +51,8 @@ First review
      - serious
      - The sweep covers channels that are enabled or have an injection due.
      - every top-level case (``top_*``) enables its channels after reset;
-       formal apply progress at 4 contexts is planned
+       ``make formal`` proves at 4 contexts that every enabled or due channel
+       gets its slot (``sweep_members``)
    * - R5
      - The first enable runs the NCO from uninitialized RAM.
      - serious
