@@ -164,7 +164,7 @@ and ready. The phases are:
   reaches back before it;
 * a reset in mid-traffic, with markers waiting at the first cycle after it;
 * with ``+vectors=FILE``, a case written by the bit-exact model's framer
-  (dv/tb/frm/frm_vectors.py, stored in tests/cases/frm_model), whose jobs and
+  (dv/tb/frm/frm_vectors.py, stored in dv/tests/cases/frm_model), whose jobs and
   block contents are compared with the model's.
 
 Results

@@ -181,7 +181,7 @@ bit and in order, and the F rule is checked at every output. A reset is
 asserted with items in the pipeline and the output queue, and a marker is
 presented in the first cycle after it. A separate instance of the phase
 detector is checked on the zero line of every table entry and at the vote gate
-threshold. The large build also runs the items of tests/cases/tim_model,
+threshold. The large build also runs the items of dv/tests/cases/tim_model,
 written by dv/tb/tim/gen.py from the bit-exact model (two channels, two
 configurations each, 1,622 symbols), and compares its symbols with the
 model's. The run ends with a check that tracking steps, N doubling up to

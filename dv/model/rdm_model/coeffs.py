@@ -161,7 +161,7 @@ def coefficient_set(symbol_rate, dc_gain=1.0):
 
 def main():
     parser = argparse.ArgumentParser(description="Write the channelizer FIR coefficient files.")
-    default = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "tests", "cases")
+    default = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "dv", "tests", "cases")
     parser.add_argument("--out", default=os.path.normpath(default), help="output folder")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)

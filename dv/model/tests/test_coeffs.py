@@ -5,7 +5,7 @@ import pytest
 
 from rdm_model import coeffs, tx
 
-CASES = os.path.join(os.path.dirname(__file__), "..", "..", "..", "tests", "cases")
+CASES = os.path.join(os.path.dirname(__file__), "..", "..", "..", "dv", "tests", "cases")
 
 # achieved figures, checked so that a design change cannot lose them unseen
 FLOORS = {   # rate: (max ripple dB, min stopband dB from the stop edge)

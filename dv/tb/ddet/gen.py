@@ -115,7 +115,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--segments", type=int, default=3)
-    parser.add_argument("--out", default=os.path.join(ROOT, "tests", "cases", "ddet_mixed"))
+    parser.add_argument("--out", default=os.path.join(ROOT, "dv", "tests", "cases", "ddet_mixed"))
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     kinds = ["clean", "wide", "constant", "rails", "small", "zero",

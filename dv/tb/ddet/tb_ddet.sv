@@ -348,7 +348,7 @@ module tb_ddet;
     seed = $urandom();
     void'($value$plusargs("seed=%d", seed));
     if (!$value$plusargs("reports=%d", max_reports)) max_reports = 20;
-    if (!$value$plusargs("vectors=%s", path)) path = "tests/cases/ddet_mixed/items.txt";
+    if (!$value$plusargs("vectors=%s", path)) path = "dv/tests/cases/ddet_mixed/items.txt";
     rng_drive = new(seed);
     rng_ready = new(seed + 1);
     read_vectors(path);

@@ -134,7 +134,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--segments", type=int, default=4)
-    parser.add_argument("--out", default=os.path.join(ROOT, "tests", "cases", "pwr_mixed"))
+    parser.add_argument("--out", default=os.path.join(ROOT, "dv", "tests", "cases", "pwr_mixed"))
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 

@@ -86,7 +86,7 @@ def timing_word(fields):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=5)
-    parser.add_argument("--out", default=os.path.join(ROOT, "tests", "cases", "tim_model", "items.txt"))
+    parser.add_argument("--out", default=os.path.join(ROOT, "dv", "tests", "cases", "tim_model", "items.txt"))
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 

@@ -62,7 +62,7 @@ def coefficient_banks():
     banks = {}
     for code, rate in enumerate(shadow.RATES):
         name = "coeffs_%d.hex" % rate
-        folders = (os.path.join(root, "tests", "cases"), os.path.join(root, "dv", "tests", "cases"))
+        folders = (os.path.join(root, "dv", "tests", "cases"),)
         for folder in folders:
             path = os.path.join(folder, name)
             if os.path.exists(path):
