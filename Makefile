@@ -136,7 +136,7 @@ $(RESULTS)/test/model.result: FORCE
 # the command line runs those benches only.
 UNIT_RESULTS := $(TEST_RESULTS)
 -include dv/top/top.mk
--include dv/top/review.mk
+-include $(filter-out dv/top/top.mk,$(sort $(wildcard dv/top/*.mk)))
 include formal/formal.mk
 ifneq ($(origin TESTS),file)
 TEST_RESULTS := $(UNIT_RESULTS)
