@@ -1,0 +1,82 @@
+TARGET_SEED  ?= 1
+TARGET_BUILD ?= small
+TARGET_DIR   := $(TOP_DIR)/targets
+TARGETS_PY   := python3 dv/top/targets.py
+
+# Full measurements, outside CI
+TARGET_CASES_ber         := ber_11
+TARGET_CASES_fixed       := ber_9 ber_10 ber_11 ber_12 ber_13
+TARGET_CASES_detect      := detect_1 detect_2 detect_3
+TARGET_CASES_false-alarm := noise_1 noise_2
+TARGET_CASES_fade        := fade
+TARGET_NAMES             := ber fixed detect false-alarm fade
+
+# CI versions: case, target and builds
+TARGET_SHORT        := short_ber short_noise short_fade
+short_target_short_ber   := ber
+short_target_short_noise := false-alarm
+short_target_short_fade  := fade
+short_builds_short_ber   := small
+short_builds_short_noise := small
+short_builds_short_fade  := large small
+
+.PHONY: targets $(addprefix target-,$(TARGET_NAMES))
+
+ifneq ($(TOP_F),)
+
+$(TARGET_DIR)/%/case.stamp: dv/top/targets.py dv/top/review.py dv/top/scenarios.py $(TOP_MODEL)
+	@mkdir -p $(@D)
+	@if $(TARGETS_PY) generate --case $* --out $(TARGET_DIR) --seed $(TARGET_SEED) \
+	    > $(@D)/generate.log 2>&1; then echo ok > $@; \
+	  else echo "generation failed, see $(@D)/generate.log" > $@; fi
+
+# The harness verdict (the design against the bit-exact model) goes to harness.status for the
+# scoring, which fails the target when it is not 0.
+define target_run_rules
+$(TARGET_DIR)/$(1)/received.txt: $(TOP_DIR)/$(TARGET_BUILD)/build.stamp $(TARGET_DIR)/$(1)/case.stamp
+	@rm -f $$@ $(TARGET_DIR)/$(1)/harness.status
+	@grep -qx ok $(TOP_DIR)/$(TARGET_BUILD)/build.stamp && grep -qx ok $(TARGET_DIR)/$(1)/case.stamp
+	@timeout 10800 $(TOP_DIR)/$(TARGET_BUILD)/obj/Vrdm_top +case=$(TARGET_DIR)/$(1) \
+	  +spacing=$$$$(cat $(TARGET_DIR)/$(1)/spacing_$(TARGET_BUILD).txt) +seed=$(TARGET_SEED) \
+	  $$$$(cat $(TARGET_DIR)/$(1)/options.txt) +dump=$$@ +verilator+rand+reset+2 \
+	  +verilator+seed+$(TARGET_SEED) > $(TARGET_DIR)/$(1)/harness.log 2>&1; \
+	  echo $$$$? > $(TARGET_DIR)/$(1)/harness.status
+endef
+TARGET_CASES := $(sort $(foreach t,$(TARGET_NAMES),$(TARGET_CASES_$(t))))
+$(foreach c,$(TARGET_CASES),$(eval $(call target_run_rules,$(c))))
+
+define target_rules
+target-$(1): $(addprefix $(TARGET_DIR)/,$(addsuffix /received.txt,$(TARGET_CASES_$(1))))
+	@$(TARGETS_PY) score $(1) $(addprefix $(TARGET_DIR)/,$(TARGET_CASES_$(1))) \
+	  > $(TARGET_DIR)/$(1).txt; status=$$$$?; cat $(TARGET_DIR)/$(1).txt; exit $$$$status
+endef
+$(foreach t,$(TARGET_NAMES),$(eval $(call target_rules,$(t))))
+
+targets:
+	@$(MAKE) -k --no-print-directory $(addprefix target-,$(TARGET_NAMES)); status=$$?; \
+	  grep -h '^TARGET' $(addprefix $(TARGET_DIR)/,$(addsuffix .txt,$(TARGET_NAMES))) /dev/null; \
+	  exit $$status
+
+# $(1) case, $(2) build
+define target_short_rules
+$(RESULTS)/test/target_$(1)_$(2).result: $(TOP_DIR)/$(2)/build.stamp $(TARGET_DIR)/$(1)/case.stamp FORCE
+	@$(CHECK) $$@ test/target_$(1)_$(2) 900 "TEST PASSED" -- sh -c \
+	  'grep -qx ok $(TOP_DIR)/$(2)/build.stamp && grep -qx ok $(TARGET_DIR)/$(1)/case.stamp || exit 1; \
+	   folder=$(TARGET_DIR)/$(1)/$(2); mkdir -p $$$$folder; rm -f $$$$folder/received.txt; \
+	   cp $(TARGET_DIR)/$(1)/plan.json $$$$folder/; \
+	   $(TOP_DIR)/$(2)/obj/Vrdm_top +case=$(TARGET_DIR)/$(1) \
+	     +spacing=$$$$(cat $(TARGET_DIR)/$(1)/spacing_$(2).txt) +seed=$(TOP_SEED) \
+	     $$$$(cat $(TARGET_DIR)/$(1)/options.txt) +dump=$$$$folder/received.txt \
+	     +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED); echo $$$$? > $$$$folder/harness.status; \
+	   $(TARGETS_PY) score $(short_target_$(1)) --short $$$$folder'
+endef
+$(foreach c,$(TARGET_SHORT),$(foreach b,$(short_builds_$(c)),$(eval $(call target_short_rules,$(c),$(b)))))
+
+TEST_RESULTS += $(foreach c,$(TARGET_SHORT),$(foreach b,$(short_builds_$(c)),$(RESULTS)/test/target_$(c)_$(b).result))
+
+else
+
+targets $(addprefix target-,$(TARGET_NAMES)):
+	@echo "$@: rtl/top/rdm_top.f is missing"; exit 1
+
+endif
