@@ -12,13 +12,13 @@ TARGET_CASES_fade        := fade
 TARGET_NAMES             := ber fixed detect false-alarm fade
 
 # CI versions: case, target and builds
-TARGET_SHORT        := short_ber short_noise short_fade
-short_target_short_ber   := ber
-short_target_short_noise := false-alarm
-short_target_short_fade  := fade
-short_builds_short_ber   := small
-short_builds_short_noise := small
-short_builds_short_fade  := large small
+TARGET_SHORT        := ber_short noise_short fade_short
+short_target_ber_short   := ber
+short_target_noise_short := false-alarm
+short_target_fade_short  := fade
+short_builds_ber_short   := small
+short_builds_noise_short := small
+short_builds_fade_short  := large small
 
 .PHONY: targets $(addprefix target-,$(TARGET_NAMES))
 

@@ -129,9 +129,9 @@ CASES.update({
     "noise_1": (lambda rng: noise_train(rng, 50000), False),
     "noise_2": (lambda rng: noise_train(rng, 50000), False),
     "fade": (lambda rng: fade_train(rng, range(0, 32, 2)), False),
-    "short_ber": (lambda rng: fading_train(rng, 20.0, 4), True),
-    "short_noise": (lambda rng: noise_train(rng, 4000), False),
-    "short_fade": (lambda rng: fade_train(rng, (RECOVERY_SYMBOLS, RECOVERY_SYMBOLS)), False),
+    "ber_short": (lambda rng: fading_train(rng, 20.0, 4), True),
+    "noise_short": (lambda rng: noise_train(rng, 4000), False),
+    "fade_short": (lambda rng: fade_train(rng, (RECOVERY_SYMBOLS, RECOVERY_SYMBOLS)), False),
 })
 
 
@@ -336,21 +336,52 @@ def target_false_alarm(directories, short):
     return report(lines, equal_all and enough and rate <= FALSE_ALARM_TARGET)
 
 
+def sent_symbol(block, t):
+    """Burst symbol at which decoded symbol t of a payload block was sent."""
+    row, col = divmod(t, COLS)
+    return 32 + 24 + block * ROWS * COLS + col * ROWS + row
+
+
+def fade_tags(words, fade_start, fade_end):
+    """Fade tags of the payload words against where their symbols were sent.
+
+    A word must be tagged when it holds a symbol sent 16 symbols or more into the fade, which
+    covers the FIR's spread of the fade edge and the radiometer's fall. A word whose symbols
+    were all sent at least 8 symbols before the fade or 20 after it must not be tagged.
+    Returns the faults found."""
+    per_block = ROWS * COLS - 2
+    faults = []
+    for number, (_, user, _) in enumerate(words[1:]):
+        sent = [sent_symbol(*divmod(s, per_block))
+                for s in range(16 * number, min(16 * number + 16, BLOCKS * per_block))]
+        tagged = bool(user >> 9 & 1)
+        inside = any(fade_start + 16 <= k < fade_end for k in sent)
+        clear = all(k < fade_start - 8 or k >= fade_end + RECOVERY_SYMBOLS for k in sent)
+        if inside and not tagged:
+            faults.append("word %d holds symbols sent in the fade but has no fade tag" % number)
+        if clear and tagged:
+            faults.append("word %d was sent clear of the fade but has the fade tag" % number)
+    return faults
+
+
 def target_fade(directories, short):
     """Recovery is the smallest lag from which every tried lag decodes its scored blocks
     without error in a burst that ends NORMAL."""
     lines = []
     equal_all = True
     good = {}
+    tag_faults = 0
     for directory in directories:
         plan = load(directory)
         bursts, equal = rtl_bursts(directory, plan)
+        got_words = read_dump(os.path.join(directory, "received.txt")).get(0, [])
         equal_all &= equal
         lines.append(equality_line(plan["case"], equal))
         taken = set()
         for entry in plan["sent"]:
             wanted = bits_of(entry["bits"])
             skip = entry["score_from_block"] * len(wanted) // BLOCKS
+            fade_end = 32 + 24 + entry["score_from_block"] * ROWS * COLS - entry["lag"]
             match = None
             for index, (opened, _, _) in enumerate(bursts):
                 if index not in taken and 0 <= opened - entry["sync_end"] < OPEN_WINDOW * sps():
@@ -365,9 +396,14 @@ def target_fade(directories, short):
                 errors = bit_errors(got[skip:], wanted[skip:])
                 early = bit_errors(got[:skip], wanted[:skip])
                 ok = cause == NORMAL and errors == 0
+                faults = fade_tags(got_words[match], fade_end - FADE_SYMBOLS, fade_end)
+                tag_faults += len(faults)
+                tagged = sum(user >> 9 & 1 for _, user, _ in got_words[match][1:])
                 lines.append("lag %d: %s, %d errors in %d scored bits, %d in the %d bits of "
-                             "the blocks before" % (entry["lag"], CAUSE_NAMES[cause], errors,
-                                                    wanted.size - skip, early, skip))
+                             "the blocks before, %d words with the fade tag" % (
+                                 entry["lag"], CAUSE_NAMES[cause], errors, wanted.size - skip,
+                                 early, skip, tagged))
+                lines += ["lag %d: %s" % (entry["lag"], fault) for fault in faults]
             good[entry["lag"]] = good.get(entry["lag"], True) and ok
     lags = sorted(good)
     recovered = None
@@ -382,6 +418,9 @@ def target_fade(directories, short):
         lines.append("decoded bits right from %d symbols after the fade ends (lags %d to %d "
                      "tried, target %d)" % (recovered, lags[0], lags[-1], RECOVERY_SYMBOLS))
         met = recovered <= RECOVERY_SYMBOLS
+    lines.append("fade tags: %d faults" % tag_faults)
+    if short:
+        met = met and tag_faults == 0
     return report(lines, equal_all and met)
 
 
