@@ -5,7 +5,7 @@ TARGETS_PY   := python3 dv/top/targets.py
 
 # Full measurements, outside CI
 TARGET_CASES_ber         := ber_11
-TARGET_CASES_fixed       := ber_9 ber_10 ber_11 ber_12 ber_13
+TARGET_CASES_fixed       := $(addprefix ber_,9 10 11 12 13 14 15)
 TARGET_CASES_detect      := detect_1 detect_2 detect_3
 TARGET_CASES_false-alarm := noise_1 noise_2
 TARGET_CASES_fade        := fade

@@ -119,7 +119,7 @@ def float_bursts(train):
 
 # CASES
 # name: (builder, measured by the float receiver too)
-FULL_POINTS = (9, 10, 11, 12, 13)
+FULL_POINTS = (9, 10, 11, 12, 13, 14, 15)
 CASES = {"ber_%d" % p: (lambda rng, p=p: fading_train(rng, float(p), 20), True)
          for p in FULL_POINTS}
 CASES.update({
@@ -245,10 +245,10 @@ def load(directory):
         return json.load(plan_file)
 
 
-def crossing(points):
-    """Eb/N0 at BER 1e-3 from (dB, errors, bits), on log10(BER) with a floor of half an error."""
+def crossing(points, level=BER_TARGET):
+    """Eb/N0 at a BER from (dB, errors, bits), on log10(BER) with a floor of half an error."""
     values = [(db, math.log10(max(errors, 0.5) / bits)) for db, errors, bits in points]
-    target = math.log10(BER_TARGET)
+    target = math.log10(level)
     for (db_a, a), (db_b, b) in zip(values, values[1:]):
         if a > target >= b:
             return db_a + (a - target) / (a - b) * (db_b - db_a)
@@ -443,17 +443,20 @@ def target_fixed(directories):
                   equality_line(plan["case"], equal)]
     design.sort()
     floating.sort()
-    ours = crossing(design)
-    theirs = crossing(floating)
-    if ours is None or theirs is None:
-        lines.append("BER 1e-3 is not crossed between %.1f and %.1f dB by the %s" % (
-            design[0][0], design[-1][0], " and the ".join(
-                name for name, x in (("design", ours), ("float receiver", theirs))
-                if x is None)))
-        return report(lines, False)
-    lines.append("BER 1e-3 at %.2f dB for the design and %.2f dB for the float receiver, "
-                 "%.2f dB apart (bound %.1f dB)" % (ours, theirs, ours - theirs, FIXED_BOUND_DB))
-    return report(lines, equal_all and ours - theirs <= FIXED_BOUND_DB)
+    for level in (1e-2, BER_TARGET):
+        ours = crossing(design, level)
+        theirs = crossing(floating, level)
+        if ours is None or theirs is None:
+            lines.append("BER %.0e is not crossed between %.1f and %.1f dB by the %s" % (
+                level, design[0][0], design[-1][0], " and the ".join(
+                    name for name, x in (("design", ours), ("float receiver", theirs))
+                    if x is None)))
+        else:
+            lines.append("BER %.0e at %.2f dB for the design and %.2f dB for the float "
+                         "receiver, %.2f dB apart (bound %.1f dB at %.0e)" % (
+                             level, ours, theirs, ours - theirs, FIXED_BOUND_DB, BER_TARGET))
+    met = ours is not None and theirs is not None and ours - theirs <= FIXED_BOUND_DB
+    return report(lines, equal_all and met)
 
 
 def main(argv=None):
