@@ -1,13 +1,14 @@
 TARGET_SEED  ?= 1
-TARGET_BUILD ?= small
+TARGET_BUILD := large
 TARGET_DIR   := $(TOP_DIR)/targets
 TARGETS_PY   := python3 dv/top/targets.py
 
-# Full measurements, outside CI
+# Full measurements, outside CI. They run six channels at once, which only the large build's
+# rate budget holds.
 TARGET_CASES_ber         := ber_11
 TARGET_CASES_fixed       := $(addprefix ber_,9 10 11 12 13 14 15)
-TARGET_CASES_detect      := detect_1 detect_2 detect_3
-TARGET_CASES_false-alarm := noise_1 noise_2
+TARGET_CASES_detect      := detect
+TARGET_CASES_false-alarm := noise
 TARGET_CASES_fade        := fade
 TARGET_NAMES             := ber fixed detect false-alarm fade
 

@@ -13,18 +13,16 @@ sys.path.insert(0, HERE)
 from rdm_model import config, float_rx, tx  # noqa: E402
 from rdm_model.channel import BurstPlacement, DeepFade, Fading  # noqa: E402
 from rdm_model.fixed.frm import CAUSE_NAMES, NORMAL  # noqa: E402
-from review import Stream, bit_errors, read_dump  # noqa: E402
-from scenarios import (BANKS, Case, Run, case_rng, freeze, model_run,  # noqa: E402
-                       payload_bits, write_run)
+from review import Stream, read_dump  # noqa: E402
+from scenarios import BANKS, Case, Run, case_rng, freeze, model_run, payload_bits, write_run  # noqa: E402
 
 # TEST CONDITIONS
 RATE = 9600
 LEVEL_DBFS = -20.0
-CENTRE_HZ = 30000.0
 EBN0_DB = 11.0
 GAP_SYMBOLS = 40
-OPEN_WINDOW = 12            # symbols after the sent sync word in which the framer must open
 ROWS, COLS, BLOCKS = 16, 8, 4
+PAYLOAD_START = 32 + 24
 FADE_DEPTH_DB = 30.0
 FADE_SYMBOLS = 100
 RECOVERY_SYMBOLS = 20
@@ -33,6 +31,13 @@ BER_TARGET = 1e-3
 DETECT_TARGET = 0.99
 FALSE_ALARM_TARGET = 1e-4
 FIXED_BOUND_DB = 0.3
+MATCH_FRACTION = 0.75
+
+# Six channels 100 kHz apart share the large build's rate budget at a sample spacing of 25
+# cycles, which the small build needs for one channel. At that distance no channel sees
+# another through its filter, and their sum stays 12 dB below full scale.
+WIDE_CENTRES = tuple(-250000.0 + 100000.0 * ch for ch in range(6))
+ONE_CENTRE = (30000.0,)
 
 OPTIONS = "+ready=50 +drain=40000"
 
@@ -41,10 +46,10 @@ def sps():
     return tx.samples_per_symbol(RATE)
 
 
-def receiver_set(stream):
-    """The receiver set of the test conditions on channel 0."""
+def receiver_set(stream, ch, hertz):
+    """The receiver set of the test conditions."""
     nominal = config.nominal_power(LEVEL_DBFS)
-    return stream.channel_set(0, RATE, CENTRE_HZ, LEVEL_DBFS, rows=ROWS, cols=COLS,
+    return stream.channel_set(ch, RATE, hertz, LEVEL_DBFS, rows=ROWS, cols=COLS,
                               max_blocks=BLOCKS, sync_len=24, sync_thr=10, post_len=16,
                               post_thr=10, post_win=2, det_thr=int(nominal / 4),
                               fade_thr=int(nominal / 8), acq_step=2, n_track=4, n_max=64,
@@ -54,205 +59,217 @@ def receiver_set(stream):
 # STIMULUS
 
 class Train(Stream):
-    """Bursts of the test conditions on channel 0, one after another."""
+    """Bursts of the test conditions, one after another on every channel."""
 
-    def __init__(self, rng, ebn0_db):
+    def __init__(self, rng, ebn0_db, centres):
         super().__init__(rng, ebn0_db, LEVEL_DBFS, RATE)
-        self.set = receiver_set(self)
-        self.command(0, 0, "COMMIT", self.set)
+        self.sets = {}
+        for ch, hertz in enumerate(centres):
+            self.sets[ch] = receiver_set(self, ch, hertz)
+            self.command(ch, 0, "COMMIT", self.sets[ch])
         self.next_start = GAP_SYMBOLS * sps()
-        self.plan = []
+        self.plan = {ch: [] for ch in self.sets}
 
-    def add(self, fading, deep_fades=(), score_from_block=0):
-        cs = self.set
-        fmt = tx.BurstFormat(RATE, cs.rows, cs.cols, cs.max_blocks, cs.sync, cs.postamble)
-        burst = tx.random_burst(fmt, self.rng)
-        start = self.next_start + self.rng.uniform(0, sps())
-        self.channels[0].bursts.append(BurstPlacement(
-            burst, start, carrier_offset_hz=RATE / 16.0, phase=self.rng.uniform(-np.pi, np.pi),
-            fading=Fading(RATE) if fading else None, deep_fades=list(deep_fades)))
-        self.next_start += (burst.length + GAP_SYMBOLS) * sps()
+    def add(self, fading, fades=None, entries=None):
+        """One burst on each channel of entries (plan fields per channel), or on every one."""
+        length = 0
+        for ch in self.sets if entries is None else entries:
+            cs = self.sets[ch]
+            fmt = tx.BurstFormat(RATE, cs.rows, cs.cols, cs.max_blocks, cs.sync, cs.postamble)
+            burst = tx.random_burst(fmt, self.rng)
+            start = self.next_start + self.rng.uniform(0, sps())
+            self.channels[ch].bursts.append(BurstPlacement(
+                burst, start, carrier_offset_hz=RATE / 16.0,
+                phase=self.rng.uniform(-np.pi, np.pi), fading=Fading(RATE) if fading else None,
+                deep_fades=(fades or {}).get(ch, [])))
+            self.plan[ch].append(dict((entries or {}).get(ch, {}),
+                                      bits="".join(str(int(b)) for b in burst.bits)))
+            length = burst.length
+        self.next_start += (length + GAP_SYMBOLS) * sps()
         self.last_sample = int(self.next_start)
-        self.plan.append({"sync_end": start + (fmt.payload_start - 1) * sps(),
-                          "bits": "".join(str(int(b)) for b in burst.bits),
-                          "score_from_block": score_from_block})
 
 
-def fading_train(rng, ebn0_db, bursts):
-    train = Train(rng, ebn0_db)
-    for _ in range(bursts):
+def fading_train(rng, ebn0_db, rounds, centres):
+    train = Train(rng, ebn0_db, centres)
+    for _ in range(rounds):
         train.add(fading=True)
     return train
 
 
-def noise_train(rng, symbols):
+def noise_train(rng, symbols, centres):
     """Noise alone at the noise power of the target point."""
-    train = Train(rng, EBN0_DB)
+    train = Train(rng, EBN0_DB, centres)
     train.last_sample = symbols * sps()
     return train
 
 
-def fade_train(rng, lags):
-    """One burst per lag: a 30 dB fade of 100 symbols in the payload that ends the lag in
-    symbols before block 2 starts. Blocks 2 and 3 are scored."""
-    train = Train(rng, EBN0_DB)
-    payload_start = 32 + 24
-    for lag in lags:
-        end = payload_start + 2 * ROWS * COLS - lag
-        train.add(fading=False, deep_fades=[DeepFade(end - FADE_SYMBOLS, FADE_SYMBOLS,
-                                                     FADE_DEPTH_DB)],
-                  score_from_block=2)
-        train.plan[-1]["lag"] = lag
+def fade_train(rng, lags, centres):
+    """Bursts without fading, each with a 30 dB fade of 100 symbols in its payload that ends
+    a lag in symbols before block 2 starts. Blocks 2 and 3 are scored. Lags are spread over
+    the channels and rounds."""
+    train = Train(rng, EBN0_DB, centres)
+    for first in range(0, len(lags), len(centres)):
+        fades = {}
+        entries = {}
+        for ch, lag in enumerate(lags[first:first + len(centres)]):
+            end = PAYLOAD_START + 2 * ROWS * COLS - lag
+            fades[ch] = [DeepFade(end - FADE_SYMBOLS, FADE_SYMBOLS, FADE_DEPTH_DB)]
+            entries[ch] = {"lag": lag, "score_from_block": 2}
+        train.add(False, fades, entries)
     return train
 
 
-def float_bursts(train):
+def float_bursts(train, ch):
     """The floating-point receiver on the same input samples, from the restart sample."""
     samples = train.samples[1:]
-    cs = train.set
+    cs = train.sets[ch]
     cs.coefficients = BANKS[cs.bank]
     rx = float_rx.receive(samples[:, 0] + 1j * samples[:, 1], cs)
-    stamps = np.array(rx.trace.stamp)
-    return [{"open": int(stamps[b.open_symbol]) * (sps() // 4) + 1, "cause": int(b.cause),
-             "bits": "".join(str(int(v)) for v in b.bits)} for b in rx.bursts]
+    return [{"cause": int(b.cause), "bits": "".join(str(int(v)) for v in b.bits)}
+            for b in rx.bursts]
 
 
 # CASES
-# name: (builder, measured by the float receiver too)
+# name: (builder, builds, measured by the float receiver too)
 FULL_POINTS = (9, 10, 11, 12, 13, 14, 15)
-CASES = {"ber_%d" % p: (lambda rng, p=p: fading_train(rng, float(p), 20), True)
-         for p in FULL_POINTS}
+CASES = {"ber_%d" % p: (lambda rng, p=p: fading_train(rng, float(p), 4, WIDE_CENTRES),
+                        ("large",), True) for p in FULL_POINTS}
 CASES.update({
-    "detect_1": (lambda rng: fading_train(rng, EBN0_DB, 100), False),
-    "detect_2": (lambda rng: fading_train(rng, EBN0_DB, 100), False),
-    "detect_3": (lambda rng: fading_train(rng, EBN0_DB, 100), False),
-    "noise_1": (lambda rng: noise_train(rng, 50000), False),
-    "noise_2": (lambda rng: noise_train(rng, 50000), False),
-    "fade": (lambda rng: fade_train(rng, range(0, 32, 2)), False),
-    "ber_short": (lambda rng: fading_train(rng, 20.0, 4), True),
-    "noise_short": (lambda rng: noise_train(rng, 4000), False),
-    "fade_short": (lambda rng: fade_train(rng, (RECOVERY_SYMBOLS, RECOVERY_SYMBOLS)), False),
+    "detect": (lambda rng: fading_train(rng, EBN0_DB, 50, WIDE_CENTRES), ("large",), False),
+    "noise": (lambda rng: noise_train(rng, 16700, WIDE_CENTRES), ("large",), False),
+    "fade": (lambda rng: fade_train(rng, list(range(0, 36, 2)), WIDE_CENTRES), ("large",),
+             False),
+    "ber_short": (lambda rng: fading_train(rng, 20.0, 4, ONE_CENTRE), ("large", "small"), True),
+    "noise_short": (lambda rng: noise_train(rng, 4000, ONE_CENTRE), ("large", "small"), False),
+    "fade_short": (lambda rng: fade_train(rng, [RECOVERY_SYMBOLS] * 2, ONE_CENTRE),
+                   ("large", "small"), False),
 })
 
 
 def case_seed(name):
     """The points of one curve share their draws, so they see the same noise."""
-    return "ber" if name.startswith("ber_") else name
+    return "ber" if name.startswith("ber_") and name != "ber_short" else name
 
 
 def generate(name, out, seed):
-    builder, with_float = CASES[name]
+    builder, builds, with_float = CASES[name]
     train = builder(case_rng(seed, case_seed(name)))
     freeze(train)
     directory = os.path.join(out, name)
-    results = write_run(directory, Run("", train), Case(None, ("large", "small"), "", OPTIONS))
-    model = results[0]
-    plan = {"case": name, "seed": seed, "ebn0_db": train.ebn0_db, "sent": train.plan,
-            "samples": int(train.samples.shape[0]),
-            "model": {"open": [int(s) for s in model.open_stamps],
-                      "causes": [int(c) for c in model.causes]}}
-    if not train.plan:
-        plan["symbols"] = len(model_run(train, 0, trace=True).symbols)
+    results = write_run(directory, Run("", train), Case(None, builds, "", OPTIONS))
+    plan = {"case": name, "seed": seed, "ebn0_db": train.ebn0_db,
+            "sent": {str(ch): entries for ch, entries in train.plan.items()}}
+    if not any(train.plan.values()):
+        plan["symbols"] = {str(ch): len(model_run(train, ch, trace=True).symbols)
+                           for ch in train.sets}
     if with_float:
-        plan["float"] = float_bursts(train)
+        plan["float"] = {str(ch): float_bursts(train, ch) for ch in train.sets}
     with open(os.path.join(directory, "plan.json"), "w") as out_file:
         json.dump(plan, out_file)
-    print("%s: %d bursts sent, the bit-exact model delivers %d (%s)" % (
-        name, len(train.plan), len(model.causes),
-        " ".join(CAUSE_NAMES[c] for c in model.causes) or "none"))
+    for ch in sorted(results):
+        print("%s channel %d: %d bursts sent, the bit-exact model delivers %s" % (
+            name, ch, len(train.plan[ch]),
+            " ".join(CAUSE_NAMES[c] for c in results[ch].causes) or "none"))
 
 
 # SCORING
 
-class Tally:
+class Score:
+    """Bits of detected bursts and their errors, and the bursts missed."""
+
     def __init__(self):
-        self.sent = self.detected = self.extra = 0
-        self.bits = self.errors = 0                  # detected bursts only
-        self.all_bits = self.all_errors = 0          # missed bursts count every bit wrong
+        self.bits = self.errors = self.bursts = self.detected = self.missed_bits = 0
+        self.delivered = 0
+        self.matches = []
 
-    def add(self, other):
-        for key in vars(self):
-            setattr(self, key, getattr(self, key) + getattr(other, key))
-
+    @property
     def ber(self):
         return self.errors / self.bits if self.bits else float("nan")
 
-    def all_ber(self):
-        return self.all_errors / self.all_bits if self.all_bits else float("nan")
+    @property
+    def ber_with_missed(self):
+        total = self.bits + self.missed_bits
+        return (self.errors + self.missed_bits) / total if total else float("nan")
+
+    def add(self, other):
+        for name in ("bits", "errors", "bursts", "detected", "missed_bits", "delivered"):
+            setattr(self, name, getattr(self, name) + getattr(other, name))
+        self.matches += other.matches
 
     def line(self):
-        return ("%d of %d bursts detected, %d extra; BER %.2e (%d errors in %d bits of detected "
-                "bursts); with missed bursts %.2e (%d in %d)" % (
-                    self.detected, self.sent, self.extra, self.ber(), self.errors, self.bits,
-                    self.all_ber(), self.all_errors, self.all_bits))
+        return ("%d of %d bursts detected, %d others delivered; BER %.2e (%d errors in %d bits "
+                "of detected bursts), %.2e with missed bursts" % (
+                    self.detected, self.bursts, self.delivered - self.detected, self.ber,
+                    self.errors, self.bits, self.ber_with_missed))
+
+
+def score(sent, delivered):
+    """A delivered burst belongs to the earliest unmatched sent burst after the last match
+    with which at least 3/4 of the bits they both have agree; a burst opened at the wrong
+    symbol decodes to about half right. Bits missing from a detected burst are errors."""
+    result = Score()
+    result.delivered = len(delivered)
+    matches = [None] * len(sent)
+    next_sent = 0
+    for index, bits in enumerate(delivered):
+        for number in range(next_sent, len(sent)):
+            count = min(bits.size, sent[number].size)
+            if count and np.count_nonzero(bits[:count] == sent[number][:count]) >= \
+                    MATCH_FRACTION * count:
+                matches[number] = index
+                next_sent = number + 1
+                break
+    for number, wanted in enumerate(sent):
+        result.bursts += 1
+        if matches[number] is None:
+            result.missed_bits += wanted.size
+            continue
+        got = delivered[matches[number]]
+        count = min(got.size, wanted.size)
+        result.detected += 1
+        result.bits += wanted.size
+        result.errors += int(np.count_nonzero(got[:count] != wanted[:count])) + wanted.size - count
+    result.matches = matches
+    return result
 
 
 def bits_of(text):
     return np.array([int(c) for c in text], dtype=np.uint8)
 
 
-def score(sent, delivered):
-    """delivered: (open sample, cause, bits) in delivery order. A sent burst is detected by
-    the first delivered burst that opened within OPEN_WINDOW symbols after its sync word."""
-    tally = Tally()
-    taken = set()
-    for entry in sent:
-        wanted = bits_of(entry["bits"])
-        tally.sent += 1
-        tally.all_bits += wanted.size
-        match = None
-        for index, (opened, _, _) in enumerate(delivered):
-            if index not in taken and 0 <= opened - entry["sync_end"] < OPEN_WINDOW * sps():
-                match = index
-                break
-        if match is None:
-            tally.all_errors += wanted.size
-            continue
-        taken.add(match)
-        errors = bit_errors(delivered[match][2], wanted)
-        tally.detected += 1
-        tally.bits += wanted.size
-        tally.errors += errors
-        tally.all_errors += errors
-    tally.extra = len(delivered) - len(taken)
-    return tally
+class Folder:
+    """A finished run: its plan, the design's bursts per channel and the harness verdict."""
 
+    def __init__(self, directory):
+        with open(os.path.join(directory, "plan.json")) as plan_file:
+            self.plan = json.load(plan_file)
+        with open(os.path.join(directory, "harness.status")) as status:
+            self.equal = status.read().strip() == "0"
+        self.words = read_dump(os.path.join(directory, "received.txt"))
+        self.name = self.plan["case"]
+        self.channels = sorted(int(ch) for ch in self.plan["sent"])
 
-def rtl_bursts(directory, plan):
-    """The design's bursts with the open stamps of the bit-exact model, which the harness has
-    compared word by word. Returns (bursts, the design equals the model)."""
-    with open(os.path.join(directory, "harness.status")) as status:
-        equal = status.read().strip() == "0"
-    got = read_dump(os.path.join(directory, "received.txt")).get(0, [])
-    opens = plan["model"]["open"]
-    if not equal or len(got) != len(opens):
-        # Without the model's stamps a burst is placed by the sample after which it left.
-        with open(os.path.join(directory, "received.txt")) as dump:
-            left = [int(line.split()[-1]) for line in dump if line.startswith("# channel 0 ")]
-        opens = [sample - (BLOCKS * ROWS * COLS + 16 + OPEN_WINDOW // 2) * sps()
-                 for sample in left]
-    bursts = [(opened, (words[0][0] >> 22) & 3, payload_bits(words))
-              for opened, words in zip(opens, got)]
-    return bursts, equal
+    def sent(self, ch):
+        return [bits_of(entry["bits"]) for entry in self.plan["sent"][str(ch)]]
 
+    def design(self, ch):
+        return [payload_bits(words) for words in self.words.get(ch, [])]
 
-def float_of(plan):
-    return [(b["open"], b["cause"], bits_of(b["bits"])) for b in plan["float"]]
+    def causes(self, ch):
+        return [(words[0][0] >> 22) & 3 for words in self.words.get(ch, [])]
 
+    def floating(self, ch):
+        return [bits_of(b["bits"]) for b in self.plan["float"][str(ch)]]
 
-def load(directory):
-    with open(os.path.join(directory, "plan.json")) as plan_file:
-        return json.load(plan_file)
+    def score(self, floating=False):
+        total = Score()
+        for ch in self.channels:
+            total.add(score(self.sent(ch), self.floating(ch) if floating else self.design(ch)))
+        return total
 
-
-def crossing(points, level=BER_TARGET):
-    """Eb/N0 at a BER from (dB, errors, bits), on log10(BER) with a floor of half an error."""
-    values = [(db, math.log10(max(errors, 0.5) / bits)) for db, errors, bits in points]
-    target = math.log10(level)
-    for (db_a, a), (db_b, b) in zip(values, values[1:]):
-        if a > target >= b:
-            return db_a + (a - target) / (a - b) * (db_b - db_a)
-    return None
+    def equality(self):
+        return "%s seed %d: the design's bursts %s the bit-exact model's" % (
+            self.name, self.plan["seed"], "equal" if self.equal else "DIFFER FROM")
 
 
 def report(lines, met):
@@ -263,83 +280,68 @@ def report(lines, met):
     return 0 if met else 1
 
 
-def equality_line(name, equal):
-    return "%s: the design's bursts %s the bit-exact model's" % (
-        name, "equal" if equal else "DIFFER FROM")
-
-
-def target_ber(directories, short):
-    tally = Tally()
+def target_ber(folders, short):
+    total = Score()
     lines = []
-    equal_all = True
-    for directory in directories:
-        plan = load(directory)
-        bursts, equal = rtl_bursts(directory, plan)
-        part = score(plan["sent"], bursts)
-        tally.add(part)
-        equal_all &= equal
-        lines += ["%s seed %d at %.1f dB: %s" % (plan["case"], plan["seed"], plan["ebn0_db"],
-                                                 part.line()), equality_line(plan["case"], equal)]
-        if short:
-            floating = score(plan["sent"], float_of(plan))
-            same = len(bursts) == len(plan["float"]) and all(
-                np.array_equal(b[2], f[2]) for b, f in zip(bursts, float_of(plan)))
-            lines.append("float receiver: %s; decoded bits %s the design's" % (
-                floating.line(), "equal" if same else "DIFFER FROM"))
-            equal_all &= same
+    for folder in folders:
+        part = folder.score()
+        total.add(part)
+        lines += ["%s at %.1f dB: %s" % (folder.name, folder.plan["ebn0_db"], part.line()),
+                  folder.equality()]
+    equal = all(folder.equal for folder in folders)
     if short:
-        met = tally.errors == 0 and tally.detected == tally.sent and tally.extra == 0
-        lines.append("short run: every burst detected and decoded without error: %s"
-                     % ("yes" if met else "no"))
+        same = all(len(folder.design(ch)) == len(folder.floating(ch)) and all(
+            np.array_equal(a, b) for a, b in zip(folder.design(ch), folder.floating(ch)))
+            for folder in folders for ch in folder.channels)
+        lines.append("float receiver: %s; its decoded bits %s the design's" % (
+            folders[0].score(floating=True).line(), "equal" if same else "DIFFER FROM"))
+        met = same and total.errors == 0 and total.detected == total.bursts == total.delivered
     else:
-        met = tally.bits > 0 and tally.ber() <= BER_TARGET and tally.all_bits >= 20000
-        lines.append("BER %.2e over detected bursts (target %.0e), %.2e with missed bursts"
-                     % (tally.ber(), BER_TARGET, tally.all_ber()))
-    return report(lines, met and equal_all)
+        lines.append("BER %.2e over detected bursts (target %.0e), %.2e with missed bursts, "
+                     "%d bits sent" % (total.ber, BER_TARGET, total.ber_with_missed,
+                                       total.bits + total.missed_bits))
+        met = total.bits + total.missed_bits >= 20000 and total.ber <= BER_TARGET
+    return report(lines, equal and met)
 
 
-def target_detect(directories):
-    tally = Tally()
+def target_detect(folders):
+    total = Score()
     lines = []
-    equal_all = True
-    for directory in directories:
-        plan = load(directory)
-        bursts, equal = rtl_bursts(directory, plan)
-        part = score(plan["sent"], bursts)
-        tally.add(part)
-        equal_all &= equal
-        lines += ["%s seed %d: %s" % (plan["case"], plan["seed"], part.line()),
-                  equality_line(plan["case"], equal)]
-    rate = tally.detected / tally.sent if tally.sent else 0.0
+    for folder in folders:
+        part = folder.score()
+        total.add(part)
+        lines += ["%s: %s" % (folder.name, part.line()), folder.equality()]
+    rate = total.detected / total.bursts if total.bursts else 0.0
     lines.append("preamble detection %.4f (%d of %d, target %.2f)"
-                 % (rate, tally.detected, tally.sent, DETECT_TARGET))
-    return report(lines, equal_all and tally.sent >= 300 and rate >= DETECT_TARGET)
+                 % (rate, total.detected, total.bursts, DETECT_TARGET))
+    equal = all(folder.equal for folder in folders)
+    return report(lines, equal and total.bursts >= 300 and rate >= DETECT_TARGET)
 
 
-def target_false_alarm(directories, short):
+def target_false_alarm(folders, short):
     opened = symbols = 0
     lines = []
-    equal_all = True
-    for directory in directories:
-        plan = load(directory)
-        bursts, equal = rtl_bursts(directory, plan)
-        opened += len(bursts)
-        symbols += plan["symbols"]
-        equal_all &= equal
-        lines += ["%s seed %d: %d bursts opened in %d symbols of noise" % (
-            plan["case"], plan["seed"], len(bursts), plan["symbols"]),
-            equality_line(plan["case"], equal)]
+    for folder in folders:
+        for ch in folder.channels:
+            count = len(folder.words.get(ch, []))
+            emitted = folder.plan["symbols"][str(ch)]
+            opened += count
+            symbols += emitted
+            lines.append("%s channel %d: %d bursts opened in %d symbols of noise" % (
+                folder.name, ch, count, emitted))
+        lines.append(folder.equality())
     rate = opened / symbols if symbols else float("nan")
     lines.append("false alarms %.2e per symbol (%d in %d, target %.0e)"
                  % (rate, opened, symbols, FALSE_ALARM_TARGET))
     enough = symbols >= (4000 if short else 100000)
-    return report(lines, equal_all and enough and rate <= FALSE_ALARM_TARGET)
+    equal = all(folder.equal for folder in folders)
+    return report(lines, equal and enough and rate <= FALSE_ALARM_TARGET)
 
 
 def sent_symbol(block, t):
     """Burst symbol at which decoded symbol t of a payload block was sent."""
     row, col = divmod(t, COLS)
-    return 32 + 24 + block * ROWS * COLS + col * ROWS + row
+    return PAYLOAD_START + block * ROWS * COLS + col * ROWS + row
 
 
 def fade_tags(words, fade_start, fade_end):
@@ -364,47 +366,40 @@ def fade_tags(words, fade_start, fade_end):
     return faults
 
 
-def target_fade(directories, short):
+def target_fade(folders, short):
     """Recovery is the smallest lag from which every tried lag decodes its scored blocks
-    without error in a burst that ends NORMAL."""
+    without error, in a burst that ends NORMAL."""
     lines = []
-    equal_all = True
     good = {}
     tag_faults = 0
-    for directory in directories:
-        plan = load(directory)
-        bursts, equal = rtl_bursts(directory, plan)
-        got_words = read_dump(os.path.join(directory, "received.txt")).get(0, [])
-        equal_all &= equal
-        lines.append(equality_line(plan["case"], equal))
-        taken = set()
-        for entry in plan["sent"]:
-            wanted = bits_of(entry["bits"])
-            skip = entry["score_from_block"] * len(wanted) // BLOCKS
-            fade_end = 32 + 24 + entry["score_from_block"] * ROWS * COLS - entry["lag"]
-            match = None
-            for index, (opened, _, _) in enumerate(bursts):
-                if index not in taken and 0 <= opened - entry["sync_end"] < OPEN_WINDOW * sps():
-                    match = index
-                    break
-            if match is None:
-                lines.append("lag %d: burst not detected" % entry["lag"])
-                ok = False
-            else:
-                taken.add(match)
-                _, cause, got = bursts[match]
-                errors = bit_errors(got[skip:], wanted[skip:])
-                early = bit_errors(got[:skip], wanted[:skip])
-                ok = cause == NORMAL and errors == 0
-                faults = fade_tags(got_words[match], fade_end - FADE_SYMBOLS, fade_end)
+    for folder in folders:
+        lines.append(folder.equality())
+        for ch in folder.channels:
+            sent = folder.sent(ch)
+            design = folder.design(ch)
+            matches = score(sent, design).matches
+            for entry, wanted, match in zip(folder.plan["sent"][str(ch)], sent, matches):
+                lag = entry["lag"]
+                skip = entry["score_from_block"] * wanted.size // BLOCKS
+                if match is None:
+                    lines.append("lag %d: burst not detected" % lag)
+                    good[lag] = False
+                    continue
+                got = design[match]
+                cause = folder.causes(ch)[match]
+                scored = got[skip:wanted.size]
+                errors = int(np.count_nonzero(scored != wanted[skip:skip + scored.size]))
+                errors += wanted.size - skip - scored.size
+                fade_end = PAYLOAD_START + entry["score_from_block"] * ROWS * COLS - lag
+                words = folder.words[ch][match]
+                faults = fade_tags(words, fade_end - FADE_SYMBOLS, fade_end)
                 tag_faults += len(faults)
-                tagged = sum(user >> 9 & 1 for _, user, _ in got_words[match][1:])
-                lines.append("lag %d: %s, %d errors in %d scored bits, %d in the %d bits of "
-                             "the blocks before, %d words with the fade tag" % (
-                                 entry["lag"], CAUSE_NAMES[cause], errors, wanted.size - skip,
-                                 early, skip, tagged))
-                lines += ["lag %d: %s" % (entry["lag"], fault) for fault in faults]
-            good[entry["lag"]] = good.get(entry["lag"], True) and ok
+                lines.append("lag %d: %s, %d errors in %d scored bits, %d words of %d with the "
+                             "fade tag" % (lag, CAUSE_NAMES[cause], errors, wanted.size - skip,
+                                           sum(user >> 9 & 1 for _, user, _ in words[1:]),
+                                           len(words) - 1))
+                lines += ["lag %d: %s" % (lag, fault) for fault in faults]
+                good[lag] = good.get(lag, True) and cause == NORMAL and errors == 0
     lags = sorted(good)
     recovered = None
     for lag in reversed(lags):
@@ -421,26 +416,32 @@ def target_fade(directories, short):
     lines.append("fade tags: %d faults" % tag_faults)
     if short:
         met = met and tag_faults == 0
-    return report(lines, equal_all and met)
+    return report(lines, all(folder.equal for folder in folders) and met)
 
 
-def target_fixed(directories):
+def crossing(points, level=BER_TARGET):
+    """Eb/N0 at a BER from (dB, errors, bits), on log10(BER) with a floor of half an error."""
+    values = [(db, math.log10(max(errors, 0.5) / bits)) for db, errors, bits in points]
+    target = math.log10(level)
+    for (db_a, a), (db_b, b) in zip(values, values[1:]):
+        if a > target >= b:
+            return db_a + (a - target) / (a - b) * (db_b - db_a)
+    return None
+
+
+def target_fixed(folders):
     """Eb/N0 at BER 1e-3 of the design and of the float receiver on the same samples."""
     design = []
     floating = []
     lines = []
-    equal_all = True
-    for directory in directories:
-        plan = load(directory)
-        bursts, equal = rtl_bursts(directory, plan)
-        equal_all &= equal
-        ours = score(plan["sent"], bursts)
-        theirs = score(plan["sent"], float_of(plan))
-        design.append((plan["ebn0_db"], ours.errors, ours.bits))
-        floating.append((plan["ebn0_db"], theirs.errors, theirs.bits))
-        lines += ["%.1f dB design: %s" % (plan["ebn0_db"], ours.line()),
-                  "%.1f dB float:  %s" % (plan["ebn0_db"], theirs.line()),
-                  equality_line(plan["case"], equal)]
+    for folder in folders:
+        ours = folder.score()
+        theirs = folder.score(floating=True)
+        design.append((folder.plan["ebn0_db"], ours.errors, ours.bits))
+        floating.append((folder.plan["ebn0_db"], theirs.errors, theirs.bits))
+        lines += ["%.1f dB design: %s" % (folder.plan["ebn0_db"], ours.line()),
+                  "%.1f dB float:  %s" % (folder.plan["ebn0_db"], theirs.line()),
+                  folder.equality()]
     design.sort()
     floating.sort()
     for level in (1e-2, BER_TARGET):
@@ -456,7 +457,7 @@ def target_fixed(directories):
                          "receiver, %.2f dB apart (bound %.1f dB at %.0e)" % (
                              level, ours, theirs, ours - theirs, FIXED_BOUND_DB, BER_TARGET))
     met = ours is not None and theirs is not None and ours - theirs <= FIXED_BOUND_DB
-    return report(lines, equal_all and met)
+    return report(lines, all(folder.equal for folder in folders) and met)
 
 
 def main(argv=None):
@@ -481,15 +482,16 @@ def main(argv=None):
                 print("ERROR: %s has no %s" % (directory, name))
                 print("TEST FAILED")
                 return 1
+    folders = [Folder(directory) for directory in args.directories]
     if args.target == "ber":
-        return target_ber(args.directories, args.short)
+        return target_ber(folders, args.short)
     if args.target == "fixed":
-        return target_fixed(args.directories)
+        return target_fixed(folders)
     if args.target == "detect":
-        return target_detect(args.directories)
+        return target_detect(folders)
     if args.target == "false-alarm":
-        return target_false_alarm(args.directories, args.short)
-    return target_fade(args.directories, args.short)
+        return target_false_alarm(folders, args.short)
+    return target_fade(folders, args.short)
 
 
 if __name__ == "__main__":
