@@ -274,14 +274,23 @@ r = s·exp(−jπn/2), that is (s, 0), (0, −s), (−s, 0) or (0, s) for n mod 
    W += (r − W) >>> 5      (complex, 32 bits signed a rail)
    P += (s − P) >>> 5      (32 bits unsigned)
 
-and while it is low both hold. In acquisition mode, when ``present`` rises
-(high on this sample, low on the channel's previous sample) W and P are
-cleared just before the update, so the averages of a previous burst cannot
-pull a new one once ``present`` has fallen between them. After a burst 20 dB
-stronger, ``present`` takes about 30 symbols to fall, and a weaker burst that
-starts sooner still meets the first burst's averages (see the known issues). The mode for this rule is that of the last symbol emitted,
-acquisition before the first, and the previous sample's ``present`` is low
-after a restart. With the pulse centre at c samples, arg W = −2π·c/4.
+and while it is low both hold. With the pulse centre at c samples,
+arg W = −2π·c/4.
+
+Two events clear W and P, so that the averages of one burst cannot pull the
+next:
+
+* Rise of ``present``. In acquisition mode, when ``present`` rises (high on
+  this sample, low on the channel's previous sample), W and P are cleared
+  just before the update. The mode for this rule is that of the last symbol
+  emitted, acquisition before the first, and the previous sample's
+  ``present`` is low after a restart.
+* Fall of the burst state. When symbol j is emitted in acquisition mode and
+  symbol j − 1 was emitted in tracking mode, W and P are set to zero after the
+  update by sample n, the sample that emits symbol j. The phase detector of
+  symbol j therefore sees W = 0 and votes 0. This covers a burst that follows
+  a much stronger one closely, where ``present`` stays high between them (it
+  takes about 30 symbols to fall after a burst 20 dB stronger).
 
 Symbol position and interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -361,11 +370,13 @@ For symbol j with points x− and x+, ``present``, level exponent e and mode:
 1. Data stripping: z = x+·conj(x−) (37 bits signed a rail).
 2. Averaging while ``present`` is high: ``Z += (z − Z) >>> 6`` (40 bits signed
    a rail), holding while it is low. The long average is worth about 2 dB
-   against 16 symbols at the BER target, and the clear below keeps it from
-   holding a previous burst's offset. In acquisition mode Z clears before the
-   update when ``present`` rises (high on this symbol, low on the channel's
-   previous symbol). The previous symbol's ``present`` is low after a
-   restart.
+   against 16 symbols at the BER target, and the clears below keep it from
+   holding a previous burst's offset. Z is set to zero when the symbol is in
+   acquisition mode and the previous symbol was in tracking mode (the burst
+   state fell), whatever the symbol's ``present``. In acquisition mode Z also
+   clears before the update when ``present`` rises (high on this symbol, low
+   on the channel's previous symbol). After a restart the previous symbol's
+   ``present`` is low and its mode is acquisition.
 3. Angle phi = arg Z by a CORDIC in vectoring mode, as 16 bits of a turn.
    With Z = 0, phi = 0. Otherwise let m = max(|Re Z|, |Im Z|), let
    sh = max(0, bitlen(m) − 17), and take (x, y) = (Re Z >>> sh, Im Z >>> sh).
@@ -382,10 +393,22 @@ For symbol j with points x− and x+, ``present``, level exponent e and mode:
 5. Pseudo-matched filter translated to the Doppler frequency:
    y = x+ + R(x−·P1, 14) (complex product, 20 bits signed a rail).
 6. Differential detection: d = y_j·conj(y_(j−1)), y_(−1) = 0 (41 bits).
-7. Normalization: with sh = max(e − 1, 0), d1 = sat(R(d, sh), 12) per rail.
-   A nominal symbol then has a magnitude between 18 and 36.
-8. Residual Doppler removal: d2 = R(d1·P2, 14) (complex product).
-9. Soft output: sym(d2, 63) per rail, 7 bits signed, with ``present``.
+7. Normalization by the held exponent H (5 bits): a symbol in acquisition
+   mode first sets H = e, and a symbol in tracking mode leaves H as it is.
+   With sh = max(H − 1, 0), d1 = sat(R(d, sh), 12) per rail. H is 0 after a
+   restart, and symbols 0 to F − 1 are in acquisition mode, so that value is
+   never used. Within a burst, H is the exponent of the symbol F − 1 after
+   the one that completed the sync word, held to the end of the burst. The
+   soft values therefore keep the amplitude of the fading, which the
+   correlation metric of the decoder needs, while a nominal symbol in
+   acquisition mode has a magnitude between 18 and 36.
+8. Residual Doppler removal: d2 = R(d1·P2, 14) (complex product, 13 bits
+   signed a rail).
+9. Soft output: with m = max(|Re d2|, |Im d2|) and k = max(bitlen(m) − 6, 0),
+   the soft symbol is sym(R(d2, k), 63) per rail, 7 bits signed, with
+   ``present``. The shift k (0 to 6) scales both rails alike, so a strong
+   symbol keeps its angle. A clamp of each rail alone would pull it towards
+   a diagonal, across a decision boundary.
 
 The phase phi = π·f_d·T is unambiguous for |f_d| < Rs and the requirement is
 |f_d| <= Rs/8.
