@@ -1,36 +1,96 @@
+"""BER of the floating-point and bit-exact receivers on the same input samples.
+
+score(sent, delivered) is the scoring used for every receiver, the design
+included: sent is the payload bits of each transmitted burst and delivered the
+payload bits of each delivered burst of the channel, both in time order.
+"""
 from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, coeffs, config, float_rx, tx
+from . import channel, config, float_rx, tx
+from .fixed import channel_rx, shadow, vectors
 
 LEVEL_DBFS = -20.0
 GAP_SYMBOLS = 40
+MATCH_FRACTION = 0.75
+SOFT_BINS = (0, 8, 16, 24, 32, 40, 48, 56, 63, 64)
+BANKS = vectors.coefficient_banks()
 
 
 @dataclass
-class Point:
-    """Outcome of one run: bits compared, errors, bursts sent and detected."""
+class Score:
+    """Bits of detected bursts and their errors, and the bursts missed."""
     bits: int = 0
     errors: int = 0
     bursts: int = 0
     detected: int = 0
-    causes: list = field(default_factory=list)
+    missed_bits: int = 0
+    matches: list = field(default_factory=list)     # delivered index of each sent burst
 
     @property
     def ber(self):
+        """Over the payload of detected bursts, with bits missing from them as errors."""
         return self.errors / self.bits if self.bits else float("nan")
 
+    @property
+    def ber_with_missed(self):
+        """As ber, with every bit of a missed burst also counted as an error."""
+        total = self.bits + self.missed_bits
+        return (self.errors + self.missed_bits) / total if total else float("nan")
+
+    def add(self, other):
+        for name in ("bits", "errors", "bursts", "detected", "missed_bits"):
+            setattr(self, name, getattr(self, name) + getattr(other, name))
+        self.matches += other.matches
+
+
+def score(sent, delivered):
+    """Match delivered bursts to sent ones in order and count bit errors.
+
+    A delivered burst belongs to the earliest unmatched sent burst, later than
+    the last match, with which at least 3/4 of the bits they both have agree.
+    A burst opened at the wrong symbol decodes to about half right, so this
+    also checks where it was opened. A sent burst with no match is missed.
+    """
+    result = Score()
+    next_sent = 0
+    matches = [None] * len(sent)
+    for index, bits in enumerate(delivered):
+        bits = np.asarray(bits)
+        for number in range(next_sent, len(sent)):
+            count = min(bits.size, len(sent[number]))
+            if count and np.count_nonzero(bits[:count] == sent[number][:count]) >= \
+                    MATCH_FRACTION * count:
+                matches[number] = index
+                next_sent = number + 1
+                break
+    for number, wanted in enumerate(sent):
+        wanted = np.asarray(wanted)
+        result.bursts += 1
+        if matches[number] is None:
+            result.missed_bits += wanted.size
+            continue
+        got = np.asarray(delivered[matches[number]])
+        count = min(got.size, wanted.size)
+        result.detected += 1
+        result.bits += wanted.size
+        result.errors += int(np.count_nonzero(got[:count] != wanted[:count])) + wanted.size - count
+    result.matches = matches
+    return result
+
+
+# STIMULUS
 
 def default_set(fmt, level_dbfs=LEVEL_DBFS, freq_word=0):
     """Receiver set for a format at a level: detect at -6 dB, fade at -9 dB of nominal."""
     nominal = config.nominal_power(level_dbfs)
+    bank = shadow.RATE_CODE[fmt.symbol_rate]
     return config.ChannelSet(
-        symbol_rate=fmt.symbol_rate, freq_word=freq_word,
+        symbol_rate=fmt.symbol_rate, freq_word=freq_word, bank=bank,
         det_thr=int(nominal / 4), fade_thr=int(nominal / 8),
         rows=fmt.rows, cols=fmt.cols, max_blocks=fmt.num_blocks,
-        sync=fmt.sync, postamble=fmt.postamble,
-        coefficients=coeffs.coefficient_set(fmt.symbol_rate))
+        sync=fmt.sync, postamble=fmt.postamble, coefficients=BANKS[bank])
 
 
 def burst_train(fmt, num_bursts, rng, fading=False, carrier_offset_hz=0.0,
@@ -52,18 +112,65 @@ def burst_train(fmt, num_bursts, rng, fading=False, carrier_offset_hz=0.0,
     return channel.Channel(freq_word, level_dbfs, placements), num_samples
 
 
-def run(fmt, num_bursts, ebn0_db, seed, fading=False, carrier_offset_hz=0.0, deep_fade=None,
-        known_doppler=False):
-    """Send a burst train through the channel and the float receiver.
-
-    A burst that is missed counts all of its bits as errors.
-    """
+def stimulus(fmt, num_bursts, ebn0_db, seed, fading=False, carrier_offset_hz=0.0,
+             deep_fade=None):
+    """(channel, samples) for a point. Sample 0 is dropped, because the bit-exact
+    receiver restarts at stamp 1 after its enabling commit at stamp 0."""
     rng = np.random.default_rng(seed)
     chan, num_samples = burst_train(fmt, num_bursts, rng, fading, carrier_offset_hz, deep_fade)
     samples, _ = channel.synthesize(num_samples, [chan], rng, ebn0_db=ebn0_db)
-    rx = float_rx.receive(samples, default_set(fmt),
-                          carrier_offset_hz if known_doppler else None)
-    return score(chan, rx, fmt), rx
+    return chan, samples
+
+
+def sent_bits(chan):
+    return [placement.burst.bits for placement in chan.bursts]
+
+
+# RECEIVERS
+
+def run_float(fmt, chan, samples, true_offset=False, true_timing=False, true_level=False):
+    cfg = default_set(fmt)
+    centres = None
+    if true_timing:
+        centres = [(float_rx.symbol_centre(p.start - 1, fmt.symbol_rate), p.burst.length)
+                   for p in chan.bursts]
+    rx = float_rx.receive(samples[1:], cfg,
+                          doppler_hz=chan.bursts[0].carrier_offset_hz if true_offset else None,
+                          centres=centres,
+                          level=config.nominal_power(chan.level_dbfs) if true_level else None)
+    return score(sent_bits(chan), [burst.bits for burst in rx.bursts]), rx
+
+
+def run_fixed(fmt, chan, samples, trace=False):
+    fields = shadow.from_channel_set(default_set(fmt))
+    result = channel_rx.run(channel.to_int16(samples), [(0, "COMMIT", fields)], BANKS,
+                            trace=trace)
+    delivered = [payload_bits(words) for words in result.bursts]
+    return score(sent_bits(chan), delivered), result
+
+
+def payload_bits(words):
+    count = words[0][0] & 0xFFFF
+    data = np.array([word for word, _, _ in words[1:]], dtype=np.uint64)
+    bits = ((data[:, None] >> np.arange(32, dtype=np.uint64)) & 1).astype(np.uint8).ravel()
+    return bits[:count]
+
+
+def soft_histogram(rails):
+    """Fraction of soft rail magnitudes in SOFT_BINS (the last bin is 63, saturation)."""
+    counts, _ = np.histogram(np.abs(np.asarray(rails, dtype=float)), bins=SOFT_BINS)
+    return counts / max(len(rails), 1)
+
+
+def float_rails(rx):
+    soft = np.array([s for s, mode in zip(rx.trace.soft, rx.trace.mode) if mode])
+    return np.concatenate([soft.real, soft.imag])
+
+
+def fixed_rails(result):
+    rails = [value for symbol, soft in result.symbols if symbol.track
+             for value in (soft.i, soft.q)]
+    return np.array(rails)
 
 
 def false_alarms(fmt, num_symbols, ebn0_db, seed):
@@ -77,63 +184,66 @@ def false_alarms(fmt, num_symbols, ebn0_db, seed):
     return len(rx.bursts), len(rx.trace.soft)
 
 
-def score(chan, rx, fmt):
-    point = Point()
-    sps = tx.samples_per_symbol(fmt.symbol_rate)
-    stamps = np.array(rx.trace.stamp)
-    received = list(rx.bursts)
-    for placement in chan.bursts:
-        sent = placement.burst.bits
-        point.bits += sent.size
-        point.bursts += 1
+def target_format(rate, seed):
+    rng = np.random.default_rng(seed)
+    return tx.BurstFormat(rate, rows=16, cols=8, num_blocks=4,
+                          sync=tx.random_word(rng, 24), postamble=tx.random_word(rng, 16))
 
-        # the burst whose sync word ended near the sent one
-        sync_end = placement.start + (fmt.payload_start - 1) * sps
-        match = None
-        for burst in received:
-            stamp = stamps[burst.open_symbol] * (sps // 4)
-            if 0 <= stamp - sync_end < 12 * sps:
-                match = burst
-                break
-        if match is None:
-            point.errors += sent.size
-            continue
-        point.detected += 1
-        point.causes.append(match.cause)
-        count = min(sent.size, match.bits.size)
-        point.errors += int(np.count_nonzero(match.bits[:count] != sent[:count]))
-        point.errors += sent.size - count
-    return point
+
+def describe(name, point):
+    return ("%s: %d of %d bursts detected, %d errors in %d bits, BER %.2e; "
+            "with missed bursts %d in %d, BER %.2e"
+            % (name, point.detected, point.bursts, point.errors, point.bits, point.ber,
+               point.errors + point.missed_bits, point.bits + point.missed_bits,
+               point.ber_with_missed))
 
 
 def main():
     import argparse
 
-    parser = argparse.ArgumentParser(description="BER of the floating-point receiver.")
+    parser = argparse.ArgumentParser(description="BER of the floating-point and bit-exact "
+                                                 "receivers on the same noise.")
     parser.add_argument("--rate", type=int, default=9600)
-    parser.add_argument("--ebn0", type=float, default=11.0)
+    parser.add_argument("--ebn0", type=float, nargs="+", default=[11.0])
     parser.add_argument("--fading", action="store_true", help="Rician, shadowing and Doppler spread")
-    parser.add_argument("--bits", type=int, default=20000)
+    parser.add_argument("--bits", type=int, default=20000, help="at least this many per point")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--offset", type=float, default=None, help="carrier offset in Hz, Rs/16 if omitted")
+    parser.add_argument("--receiver", choices=("float", "fixed", "both"), default="float")
+    parser.add_argument("--true-offset", action="store_true", help="float: known carrier offset")
+    parser.add_argument("--true-timing", action="store_true", help="float: known symbol centres")
+    parser.add_argument("--true-level", action="store_true", help="float: nominal level")
+    parser.add_argument("--histogram", action="store_true",
+                        help="soft rail magnitudes of tracking-mode symbols")
     parser.add_argument("--noise-only", type=int, default=0, metavar="SYMBOLS",
                         help="count false alarms on this many symbols of noise instead")
     args = parser.parse_args()
 
-    rng = np.random.default_rng(args.seed)
-    fmt = tx.BurstFormat(args.rate, rows=16, cols=8, num_blocks=4,
-                         sync=tx.random_word(rng, 24), postamble=tx.random_word(rng, 16))
+    fmt = target_format(args.rate, args.seed)
     if args.noise_only:
-        opened, symbols = false_alarms(fmt, args.noise_only, args.ebn0, args.seed + 1)
+        opened, symbols = false_alarms(fmt, args.noise_only, args.ebn0[0], args.seed + 1)
         print("rate %d noise for Eb/N0 %.1f dB: %d bursts opened in %d symbols, %.2e per symbol"
-              % (args.rate, args.ebn0, opened, symbols, opened / symbols))
+              % (args.rate, args.ebn0[0], opened, symbols, opened / symbols))
         return
     bursts = -(-args.bits // fmt.payload_bits)
     offset = args.rate / 16 if args.offset is None else args.offset
-    point, _ = run(fmt, bursts, args.ebn0, args.seed + 1, fading=args.fading, carrier_offset_hz=offset)
-    print("rate %d Eb/N0 %.1f dB %s: %d bits, %d errors, BER %.2e, detected %d of %d"
-          % (args.rate, args.ebn0, "fading" if args.fading else "AWGN", point.bits, point.errors,
-             point.ber, point.detected, point.bursts))
+    for ebn0 in args.ebn0:
+        chan, samples = stimulus(fmt, bursts, ebn0, args.seed + 1, args.fading, offset)
+        head = "rate %d Eb/N0 %.1f dB %s seed %d" % (args.rate, ebn0,
+                                                     "fading" if args.fading else "AWGN", args.seed)
+        if args.receiver in ("float", "both"):
+            point, rx = run_float(fmt, chan, samples, args.true_offset, args.true_timing,
+                                  args.true_level)
+            print(describe(head + " float", point), flush=True)
+            if args.histogram:
+                print("float soft histogram", " ".join("%.4f" % v for v in
+                                                       soft_histogram(float_rails(rx))))
+        if args.receiver in ("fixed", "both"):
+            point, result = run_fixed(fmt, chan, samples, trace=args.histogram)
+            print(describe(head + " fixed", point), flush=True)
+            if args.histogram:
+                print("fixed soft histogram", " ".join("%.4f" % v for v in
+                                                       soft_histogram(fixed_rails(result))))
 
 
 if __name__ == "__main__":

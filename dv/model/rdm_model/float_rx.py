@@ -129,12 +129,27 @@ def correlate(history, pattern):
     return c, a
 
 
-class Receiver:
-    """Floating-point receiver of one channel under one set, from its restart."""
+def symbol_centre(sample, symbol_rate):
+    """Position in eighths of a 4-sps sample at which the channelizer output
+    centres a pulse that peaks at input sample `sample`."""
+    decim = FIR_DECIM[symbol_rate]
+    return (sample - 8 * decim + 267) / decim
 
-    def __init__(self, cfg, doppler_hz=None):
+
+class Receiver:
+    """Floating-point receiver of one channel under one set, from its restart.
+
+    The optional arguments replace an estimate by the truth, to find where the
+    loss is: doppler_hz the Doppler estimate, centres (first symbol centre in
+    eighths of a 4-sps sample and symbol count of each burst) the timing loop
+    inside bursts, and level (a radiometer value) the measured level.
+    """
+
+    def __init__(self, cfg, doppler_hz=None, centres=None, level=None):
         self.cfg = cfg
-        self.doppler_hz = doppler_hz     # known offset in place of the estimate
+        self.doppler_hz = doppler_hz
+        self.centres = centres
+        self.level = level
         self.trace = Trace()
         self.bursts = []
         self.fade_onsets = 0
@@ -177,6 +192,7 @@ class Receiver:
 
         # detector state
         z_avg = 0j
+        held_level = 0
         y_prev = 0j
         det_prev_present = False
 
@@ -207,17 +223,26 @@ class Receiver:
                 power += (s - power) / 2 ** TW_K
             prev_present = present[n]
 
-            if n != pos // 8 + 3:
+            if n != int(pos // 8) + 3:
                 continue
 
             # symbol j: mode, interpolation
+            last_track = mode_track
             mode_track = j >= F_DELAY and burst_state[j - F_DELAY]
-            k = pos // 8 - 1
+            burst_fell = last_track and not mode_track
+            if burst_fell:
+                w = 0j
+                power = 0.0
+            k = int(pos // 8) - 1
             mu = pos % 8
             x_minus = farrow(x[k - 1], x[k], x[k + 1], x[k + 2], mu)
             x_plus = farrow(x[k + 1], x[k + 2], x[k + 3], x[k + 4], mu)
             sym_present = bool(present[n])
             sym_level = int(level[n])
+            if self.level is not None:
+                sym_level = int(np.floor(np.log2(self.level)))
+            if not mode_track:
+                held_level = sym_level
             self.trace.x_minus.append(x_minus)
             self.trace.x_plus.append(x_plus)
             self.trace.pos.append(pos)
@@ -256,9 +281,13 @@ class Receiver:
                             n_size = max(n_size >> 1, cfg.n_track)
             last_symbol_present = sym_present
             pos += 32 + delta
+            if self.centres:
+                pos = self._true_centre(pos)
 
             # Doppler estimate, pseudo-matched filter, differential detection
             z = x_plus * np.conj(x_minus)
+            if burst_fell:
+                z_avg = 0j
             if sym_present:
                 if not mode_track and not det_prev_present:
                     z_avg = 0j
@@ -270,7 +299,7 @@ class Receiver:
             y = x_plus + x_minus * np.exp(1j * phi)
             d = y * np.conj(y_prev)
             y_prev = y
-            d1 = d / 2.0 ** max(sym_level - 1, 0)
+            d1 = d / 2.0 ** max(held_level - 1, 0)
             soft = d1 * np.exp(-2j * phi)
             self.trace.phi.append(phi)
             self.trace.soft.append(soft)
@@ -323,6 +352,12 @@ class Receiver:
             self._close(current, END_TRUNCATED, j)
         return self.bursts
 
+    def _true_centre(self, pos):
+        for first, count in self.centres:
+            if first - 4 * 32 <= pos <= first + (count + 4) * 32:
+                return first + 32 * round((pos - first) / 32)
+        return pos
+
     @staticmethod
     def _detected(history, pattern, threshold):
         c, a = correlate(history, pattern)
@@ -338,7 +373,7 @@ class Receiver:
         return True
 
 
-def receive(samples, cfg, doppler_hz=None):
-    rx = Receiver(cfg, doppler_hz)
+def receive(samples, cfg, doppler_hz=None, centres=None, level=None):
+    rx = Receiver(cfg, doppler_hz, centres, level)
     rx.run(samples)
     return rx

@@ -61,3 +61,61 @@ def test_average_holds_and_restarts():
     before = detector.z_re
     detector.step(symbol(4, (1000, 0), (1000, 0), present=1, track=1))
     assert detector.z_re == before + ((1000000 - before) >> ddet.DOP_K)
+
+
+def test_tracking_keeps_the_exponent_of_the_last_acquisition_symbol():
+    detector = ddet.Detector()
+    outputs = []
+    for j, (level, track) in enumerate([(27, 0), (27, 0), (28, 0), (24, 1), (31, 1), (26, 0)]):
+        outputs.append(detector.step(symbol(j, (20000, 0), (20000, 0), level=level, track=track)))
+        assert detector.held == (level if not track else 28)
+
+    # with constant points only the exponent changes d1
+    p1, p2 = phasor(0), phasor(0)
+    y = (20000 + rnd(20000 * p1[0], 14), rnd(20000 * p1[1], 14))
+
+    def expected(exponent):
+        d1 = min(rnd(y[0] ** 2 + y[1] ** 2, exponent - ddet.NORM_C), 2047)
+        return rnd(d1 * p2[0], 14), rnd(d1 * p2[1], 14)
+
+    assert [out.d2 for out in outputs[2:]] == [expected(28)] * 3 + [expected(26)]
+    assert expected(28) != expected(26)
+
+
+def test_strong_symbol_keeps_its_angle():
+    # |d| = 640^2 at exponent 10 gives d1 and d2 of about 800, a shift of 4
+    detector = ddet.Detector()
+    angle = math.radians(17.0)
+    detector.step(symbol(0, (0, 0), (640, 0), level=10))
+    out = detector.step(symbol(1, (0, 0), (round(640 * math.cos(angle)),
+                                           round(640 * math.sin(angle))), level=10))
+    assert 512 <= max(abs(out.d2[0]), abs(out.d2[1])) < 1024
+    assert (out.i, out.q) == (rnd(out.d2[0], 4), rnd(out.d2[1], 4))
+    assert out.i >= 32 and out.q > 0
+    error = math.atan2(out.q, out.i) - angle
+    assert abs(math.degrees(error)) < 2.0
+
+
+def test_small_soft_values_are_not_shifted():
+    detector = ddet.Detector()
+    for j in range(2):
+        out = detector.step(symbol(j, (0, 0), (30, 10), level=5))
+    assert max(abs(out.d2[0]), abs(out.d2[1])) <= 63
+    assert (out.i, out.q) == out.d2
+
+
+def test_fall_of_the_burst_state_clears_z():
+    detector = ddet.Detector()
+    for j in range(6):
+        detector.step(symbol(j, (1000, 0), (0, 1000), track=int(j >= 2)))
+    assert detector.z_im != 0
+
+    # present stays high: only the change of mode clears Z before the update
+    detector.step(symbol(6, (1000, 0), (1000, 0), present=1, track=0))
+    assert (detector.z_re, detector.z_im) == (1000000 >> ddet.DOP_K, 0)
+
+    # a fall while present is low leaves Z at zero
+    for j in range(7, 10):
+        detector.step(symbol(j, (1000, 0), (0, 1000), track=1))
+    detector.step(symbol(10, (1000, 0), (0, 1000), present=0, track=0))
+    assert (detector.z_re, detector.z_im) == (0, 0)

@@ -79,3 +79,23 @@ def test_acquisition_steps_follow_the_timing_wave():
     assert set(steps) <= {28, 30, 32, 34, 36}
     # the loop settles with the symbol centre on the pulse: pos mod 32 near 8
     assert abs(((positions[-1] - 8 + 16) % 32) - 16) <= 2
+
+
+def test_fall_of_the_burst_state_clears_the_timing_wave():
+    # Burst state 1 for symbols 0 to 5, so symbols 4 to 9 track and symbol 10
+    # is the first in acquisition after tracking.
+    timing = tim.Timing(FIELDS, lambda k: int(k <= 5))
+    emitted = []
+    for n in range(60):
+        i = 4000 if n % 4 == 1 else 500
+        out = timing.step(i, 0, 1, 20, n)
+        if out is not None:
+            emitted.append((out, timing.w_re, timing.w_im, timing.power))
+    modes = [out.track for out, _, _, _ in emitted]
+    assert modes[:12] == [0] * 4 + [1] * 6 + [0] * 2
+    for out, w_re, w_im, power in emitted[:12]:
+        if out.j == 10:
+            assert (w_re, w_im, power) == (0, 0, 0)
+        else:
+            assert power > 0
+    assert emitted[11][0].pos == emitted[10][0].pos + 32      # vote 0 at the clear

@@ -49,10 +49,10 @@ def test_ber_smoke_awgn_11db(rate):
     rng = np.random.default_rng(500 + rate)
     fmt = tx.BurstFormat(rate, rows=16, cols=8, num_blocks=4,
                          sync=tx.random_word(rng, 24), postamble=tx.random_word(rng, 16))
-    point, rx = ber.run(fmt, 3, 11.0, seed=rate, carrier_offset_hz=rate / 16)
+    chan, samples = ber.stimulus(fmt, 3, 11.0, seed=rate, carrier_offset_hz=rate / 16)
+    point, rx = ber.run_float(fmt, chan, samples)
     assert point.detected == point.bursts == 3
-    assert point.causes == [float_rx.END_NORMAL] * 3
-    assert len(rx.bursts) == 3
+    assert [burst.cause for burst in rx.bursts] == [float_rx.END_NORMAL] * 3
     assert point.bits == 3 * 4 * 252
     assert point.ber <= 1e-3
 
@@ -102,3 +102,42 @@ def test_missing_postamble_before_silence(seed):
     # window, and a decaying pulse tail followed by exact zeros can pass it.
     fmt, burst, rx = receive_one(9600, seed, 0.0, 300.0, 0.5, postamble=False)
     assert [b.cause for b in rx.bursts] == [float_rx.END_NO_POSTAMBLE]
+
+
+def test_weak_burst_close_after_strong_one():
+    # The weak burst starts 24 symbols after the strong one ends, before
+    # present falls, at the opposite Doppler offset.
+    rng = np.random.default_rng(11)
+    fmt = burst_format(9600, rng)
+    sps = tx.samples_per_symbol(9600)
+    strong = tx.random_burst(fmt, rng)
+    weak = tx.random_burst(fmt, rng)
+    first = 40 * sps + 0.3
+    second = first + (fmt.length + 24) * sps + 0.6
+    channels = [channel.Channel(0, -18.0, [channel.BurstPlacement(strong, first, 1200.0, 0.5)]),
+                channel.Channel(0, -38.0, [channel.BurstPlacement(weak, second, -1200.0, 2.0)])]
+    noise = channel.noise_variance(-38.0, 9600, 20.0)
+    samples, _ = channel.synthesize(int(second) + (fmt.length + 60) * sps, channels, rng,
+                                    noise_power=noise)
+    cfg = ber.default_set(fmt, level_dbfs=-38.0)
+    rx = float_rx.receive(samples, cfg)
+    present = np.array(rx.present)
+    gap = slice(int(float_rx.symbol_centre(first + fmt.length * sps, 9600)) // 8,
+                int(float_rx.symbol_centre(second, 9600)) // 8)
+    assert present[gap].all()
+    assert [burst.cause for burst in rx.bursts] == [float_rx.END_NORMAL] * 2
+    assert np.array_equal(rx.bursts[1].bits, weak.bits)
+
+
+def test_score_counts_missed_bursts_apart():
+    rng = np.random.default_rng(5)
+    sent = [rng.integers(0, 2, 504, dtype=np.uint8) for _ in range(3)]
+    first = sent[0].copy()
+    first[[3, 100]] ^= 1
+    delivered = [rng.integers(0, 2, 504, dtype=np.uint8), first, sent[2][:252]]
+    point = ber.score(sent, delivered)
+    assert point.matches == [1, None, 2]
+    assert (point.bursts, point.detected) == (3, 2)
+    assert (point.bits, point.errors, point.missed_bits) == (1008, 2 + 252, 504)
+    assert point.ber == 254 / 1008
+    assert point.ber_with_missed == (254 + 504) / 1512

@@ -3,6 +3,8 @@ from .arith import check, cmul, phasor, rnd, sat, sym, vector_angle
 DOP_K = 6
 NORM_C = 1
 DET_PRE_W = 12
+D2_W = 13
+SOFT_BITS = 6
 SOFT_MAX = 63
 
 
@@ -27,6 +29,8 @@ class Detector:
         self.z_im = 0
         self.y_prev = (0, 0)
         self.prev_present = 0
+        self.prev_track = 0
+        self.held = 0
 
     def step(self, symbol):
         (mr, mi), (pr, pi) = symbol.minus, symbol.plus
@@ -35,12 +39,15 @@ class Detector:
         z_re, z_im = cmul(pr, pi, mr, -mi)
         check(z_re, 37, "z")
         check(z_im, 37, "z")
+        if self.prev_track and not symbol.track:
+            self.z_re = self.z_im = 0
         if symbol.present:
             if not symbol.track and not self.prev_present:
                 self.z_re = self.z_im = 0
             self.z_re += (z_re - self.z_re) >> DOP_K
             self.z_im += (z_im - self.z_im) >> DOP_K
         self.prev_present = symbol.present
+        self.prev_track = symbol.track
 
         # angle and phasors
         phi = vector_angle(self.z_re, self.z_im)
@@ -56,14 +63,19 @@ class Detector:
         check(d_re, 41, "d")
         check(d_im, 41, "d")
         self.y_prev = y
-        shift = max(symbol.level - NORM_C, 0)
-        d1 = (sat(rnd(d_re, shift), DET_PRE_W), sat(rnd(d_im, shift), DET_PRE_W))
+        if not symbol.track:
+            self.held = symbol.level
+        norm = max(self.held - NORM_C, 0)
+        d1 = (sat(rnd(d_re, norm), DET_PRE_W), sat(rnd(d_im, norm), DET_PRE_W))
 
         # residual Doppler removal
         e_re, e_im = cmul(d1[0], d1[1], p2[0], p2[1])
-        d2 = (rnd(e_re, 14), rnd(e_im, 14))
-        return Soft(symbol.j, symbol.stamp, sym(d2[0], SOFT_MAX), sym(d2[1], SOFT_MAX),
-                    symbol.present, d2, phi)
+        d2 = (check(rnd(e_re, 14), D2_W, "d2"), check(rnd(e_im, 14), D2_W, "d2"))
+
+        # soft limiter, same shift on both rails
+        limit = max(max(abs(d2[0]), abs(d2[1])).bit_length() - SOFT_BITS, 0)
+        return Soft(symbol.j, symbol.stamp, sym(rnd(d2[0], limit), SOFT_MAX),
+                    sym(rnd(d2[1], limit), SOFT_MAX), symbol.present, d2, phi)
 
 
 def run(symbols):
