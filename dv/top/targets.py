@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, HERE)
 
 from rdm_model import config, float_rx, tx  # noqa: E402
+from rdm_model.ber import Score, score  # noqa: E402
 from rdm_model.channel import BurstPlacement, DeepFade, Fading  # noqa: E402
 from rdm_model.fixed.frm import CAUSE_NAMES, NORMAL  # noqa: E402
 from review import Stream, read_dump  # noqa: E402
@@ -31,7 +32,6 @@ BER_TARGET = 1e-3
 DETECT_TARGET = 0.99
 FALSE_ALARM_TARGET = 1e-4
 FIXED_BOUND_DB = 0.3
-MATCH_FRACTION = 0.75
 
 # Six channels 100 kHz apart share the large build's rate budget at a sample spacing of 25
 # cycles, which the small build needs for one channel. At that distance no channel sees
@@ -174,65 +174,6 @@ def generate(name, out, seed):
 
 # SCORING
 
-class Score:
-    """Bits of detected bursts and their errors, and the bursts missed."""
-
-    def __init__(self):
-        self.bits = self.errors = self.bursts = self.detected = self.missed_bits = 0
-        self.delivered = 0
-        self.matches = []
-
-    @property
-    def ber(self):
-        return self.errors / self.bits if self.bits else float("nan")
-
-    @property
-    def ber_with_missed(self):
-        total = self.bits + self.missed_bits
-        return (self.errors + self.missed_bits) / total if total else float("nan")
-
-    def add(self, other):
-        for name in ("bits", "errors", "bursts", "detected", "missed_bits", "delivered"):
-            setattr(self, name, getattr(self, name) + getattr(other, name))
-        self.matches += other.matches
-
-    def line(self):
-        return ("%d of %d bursts detected, %d others delivered; BER %.2e (%d errors in %d bits "
-                "of detected bursts), %.2e with missed bursts" % (
-                    self.detected, self.bursts, self.delivered - self.detected, self.ber,
-                    self.errors, self.bits, self.ber_with_missed))
-
-
-def score(sent, delivered):
-    """A delivered burst belongs to the earliest unmatched sent burst after the last match
-    with which at least 3/4 of the bits they both have agree; a burst opened at the wrong
-    symbol decodes to about half right. Bits missing from a detected burst are errors."""
-    result = Score()
-    result.delivered = len(delivered)
-    matches = [None] * len(sent)
-    next_sent = 0
-    for index, bits in enumerate(delivered):
-        for number in range(next_sent, len(sent)):
-            count = min(bits.size, sent[number].size)
-            if count and np.count_nonzero(bits[:count] == sent[number][:count]) >= \
-                    MATCH_FRACTION * count:
-                matches[number] = index
-                next_sent = number + 1
-                break
-    for number, wanted in enumerate(sent):
-        result.bursts += 1
-        if matches[number] is None:
-            result.missed_bits += wanted.size
-            continue
-        got = delivered[matches[number]]
-        count = min(got.size, wanted.size)
-        result.detected += 1
-        result.bits += wanted.size
-        result.errors += int(np.count_nonzero(got[:count] != wanted[:count])) + wanted.size - count
-    result.matches = matches
-    return result
-
-
 def bits_of(text):
     return np.array([int(c) for c in text], dtype=np.uint8)
 
@@ -262,14 +203,25 @@ class Folder:
         return [bits_of(b["bits"]) for b in self.plan["float"][str(ch)]]
 
     def score(self, floating=False):
+        """The shared score over every channel, and the count of bursts delivered."""
         total = Score()
+        delivered = 0
         for ch in self.channels:
-            total.add(score(self.sent(ch), self.floating(ch) if floating else self.design(ch)))
-        return total
+            bursts = self.floating(ch) if floating else self.design(ch)
+            total.add(score(self.sent(ch), bursts))
+            delivered += len(bursts)
+        return total, delivered
 
     def equality(self):
         return "%s seed %d: the design's bursts %s the bit-exact model's" % (
             self.name, self.plan["seed"], "equal" if self.equal else "DIFFER FROM")
+
+
+def describe(result, delivered):
+    return ("%d of %d bursts detected, %d others delivered; BER %.2e (%d errors in %d bits of "
+            "detected bursts), %.2e with missed bursts" % (
+                result.detected, result.bursts, delivered - result.detected, result.ber,
+                result.errors, result.bits, result.ber_with_missed))
 
 
 def report(lines, met):
@@ -282,20 +234,22 @@ def report(lines, met):
 
 def target_ber(folders, short):
     total = Score()
+    delivered = 0
     lines = []
     for folder in folders:
-        part = folder.score()
+        part, count = folder.score()
         total.add(part)
-        lines += ["%s at %.1f dB: %s" % (folder.name, folder.plan["ebn0_db"], part.line()),
-                  folder.equality()]
+        delivered += count
+        lines += ["%s at %.1f dB: %s" % (folder.name, folder.plan["ebn0_db"],
+                                         describe(part, count)), folder.equality()]
     equal = all(folder.equal for folder in folders)
     if short:
         same = all(len(folder.design(ch)) == len(folder.floating(ch)) and all(
             np.array_equal(a, b) for a, b in zip(folder.design(ch), folder.floating(ch)))
             for folder in folders for ch in folder.channels)
         lines.append("float receiver: %s; its decoded bits %s the design's" % (
-            folders[0].score(floating=True).line(), "equal" if same else "DIFFER FROM"))
-        met = same and total.errors == 0 and total.detected == total.bursts == total.delivered
+            describe(*folders[0].score(floating=True)), "equal" if same else "DIFFER FROM"))
+        met = same and total.errors == 0 and total.detected == total.bursts == delivered
     else:
         lines.append("BER %.2e over detected bursts (target %.0e), %.2e with missed bursts, "
                      "%d bits sent" % (total.ber, BER_TARGET, total.ber_with_missed,
@@ -308,9 +262,9 @@ def target_detect(folders):
     total = Score()
     lines = []
     for folder in folders:
-        part = folder.score()
+        part, count = folder.score()
         total.add(part)
-        lines += ["%s: %s" % (folder.name, part.line()), folder.equality()]
+        lines += ["%s: %s" % (folder.name, describe(part, count)), folder.equality()]
     rate = total.detected / total.bursts if total.bursts else 0.0
     lines.append("preamble detection %.4f (%d of %d, target %.2f)"
                  % (rate, total.detected, total.bursts, DETECT_TARGET))
@@ -437,10 +391,10 @@ def target_fixed(folders):
     for folder in folders:
         ours = folder.score()
         theirs = folder.score(floating=True)
-        design.append((folder.plan["ebn0_db"], ours.errors, ours.bits))
-        floating.append((folder.plan["ebn0_db"], theirs.errors, theirs.bits))
-        lines += ["%.1f dB design: %s" % (folder.plan["ebn0_db"], ours.line()),
-                  "%.1f dB float:  %s" % (folder.plan["ebn0_db"], theirs.line()),
+        design.append((folder.plan["ebn0_db"], ours[0].errors, ours[0].bits))
+        floating.append((folder.plan["ebn0_db"], theirs[0].errors, theirs[0].bits))
+        lines += ["%.1f dB design: %s" % (folder.plan["ebn0_db"], describe(*ours)),
+                  "%.1f dB float:  %s" % (folder.plan["ebn0_db"], describe(*theirs)),
                   folder.equality()]
     design.sort()
     floating.sort()
