@@ -324,6 +324,7 @@ def target_fade(folders, short):
     """Recovery is the smallest lag from which every tried lag decodes its scored blocks
     without error, in a burst that ends NORMAL."""
     lines = []
+    per_lag = []
     good = {}
     tag_faults = 0
     for folder in folders:
@@ -336,7 +337,7 @@ def target_fade(folders, short):
                 lag = entry["lag"]
                 skip = entry["score_from_block"] * wanted.size // BLOCKS
                 if match is None:
-                    lines.append("lag %d: burst not detected" % lag)
+                    per_lag.append((lag, "lag %d: burst not detected" % lag))
                     good[lag] = False
                     continue
                 got = design[match]
@@ -348,12 +349,14 @@ def target_fade(folders, short):
                 words = folder.words[ch][match]
                 faults = fade_tags(words, fade_end - FADE_SYMBOLS, fade_end)
                 tag_faults += len(faults)
-                lines.append("lag %d: %s, %d errors in %d scored bits, %d words of %d with the "
-                             "fade tag" % (lag, CAUSE_NAMES[cause], errors, wanted.size - skip,
-                                           sum(user >> 9 & 1 for _, user, _ in words[1:]),
-                                           len(words) - 1))
-                lines += ["lag %d: %s" % (lag, fault) for fault in faults]
+                per_lag.append((lag, "lag %d: %s, %d errors in %d scored bits, %d words of %d "
+                                     "with the fade tag" % (
+                                         lag, CAUSE_NAMES[cause], errors, wanted.size - skip,
+                                         sum(user >> 9 & 1 for _, user, _ in words[1:]),
+                                         len(words) - 1)))
+                per_lag += [(lag, "lag %d: %s" % (lag, fault)) for fault in faults]
                 good[lag] = good.get(lag, True) and cause == NORMAL and errors == 0
+    lines += [text for _, text in sorted(per_lag, key=lambda item: item[0])]
     lags = sorted(good)
     recovered = None
     for lag in reversed(lags):
