@@ -6,6 +6,20 @@ multiplier and one iterative CORDIC. Symbols are rare compared with the clock
 (at most 230,400 a second against 61.44 MHz), so a sequenced datapath is far
 smaller than a pipeline and still uses under a third of the cycles.
 
+Structure
+---------
+
+The sequencer (``rdm_ddet``) holds the queues, the context store and the
+per-symbol datapath. Two units hang off it, each behind an interface of its
+own:
+
+* ``rdm_ddet_mul`` runs one complex pass of four products on the shared
+  multiplier (``rdm_ddet_mul_if``). The sequencer holds the operands for the
+  pass and takes the products in its last cycle.
+* ``rdm_ddet_phase`` finds phi and the two phasors P1 and P2 with the
+  iterative CORDIC (``rdm_ddet_phase_if``). It starts the cycle after the
+  Doppler average is written and reads Z until it is done.
+
 Sequence
 --------
 

@@ -19,10 +19,7 @@ module rdm_ddet
   localparam int unsigned PHASOR_W   = 16;
   localparam int unsigned MUL_W      = 21;
   localparam int unsigned PROD_W     = 2 * MUL_W;
-  localparam int unsigned MUL_SPLIT  = 11;
   localparam int unsigned HALF_W     = 21;   // wide sums are split here with a registered carry
-  localparam int unsigned XY_W       = 22;
-  localparam int unsigned ANGLE_W    = 24;
   localparam int unsigned CTX_W      = 2 * ZAVG_W + 2 * Y_W + 1;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned INQ_DEPTH  = NUM_CH;
@@ -31,7 +28,6 @@ module rdm_ddet
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SOFT_MAX   = 63;
   localparam int unsigned PRE_MAX    = (1 << (DET_PRE_W - 1)) - 1;
-  localparam int signed   PHASOR_X0  = 39797;  // round(2^16 / K)
 
   localparam logic signed [2*MUL_W-1:0] PRE_HIGH  = (2 * MUL_W)'(PRE_MAX);
   localparam logic signed [2*MUL_W-1:0] PRE_LOW   = -(2 * MUL_W)'(PRE_MAX + 1);
@@ -49,7 +45,7 @@ module rdm_ddet
     logic                    track;
   } in_item_t;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_FETCH,
     ST_READ,
@@ -57,12 +53,7 @@ module rdm_ddet
     ST_ZDIFF,
     ST_ZAVG,
     ST_ZHIGH,
-    ST_ZABS,
-    ST_NORM,
-    ST_SHIFT,
-    ST_VEC,
-    ST_ROT1,
-    ST_ROT2,
+    ST_PHASE,
     ST_TMUL,
     ST_DMUL,
     ST_DSUM,
@@ -80,7 +71,7 @@ module rdm_ddet
   } out_item_t;
 
   state_e                      state;
-  logic [2:0]                  step;
+  logic                        step;
 
   // SYMBOL REGISTERS
   item_hdr_t                   hdr;
@@ -102,13 +93,6 @@ module rdm_ddet
   // WORKING VALUES
   logic signed [ZPROD_W-1:0]   z_i;
   logic signed [ZPROD_W-1:0]   z_q;
-  logic [5:0]                  norm_shift;
-  logic                        z_zero;
-  logic signed [PHASOR_W-1:0]  phi;
-  logic signed [PHASOR_W-1:0]  p1_cos;
-  logic signed [PHASOR_W-1:0]  p1_sin;
-  logic signed [PHASOR_W-1:0]  p2_cos;
-  logic signed [PHASOR_W-1:0]  p2_sin;
   logic signed [Y_W-1:0]       y_i;
   logic signed [Y_W-1:0]       y_q;
   logic signed [D_W-1:0]       d_i;
@@ -124,28 +108,12 @@ module rdm_ddet
   logic signed [DET_PRE_W-1:0] d1_q;
   logic signed [SOFT_W-1:0]    soft_i;
   logic signed [SOFT_W-1:0]    soft_q;
+
+  // SHARED MULTIPLIER AND PHASE UNIT
+  rdm_ddet_mul_if #(.MUL_W(MUL_W)) mul ();
+  rdm_ddet_phase_if #(.ZAVG_W(ZAVG_W), .PHASOR_W(PHASOR_W)) phase ();
   logic signed [PROD_W-1:0]    prod [4];
-
-  // SHARED MULTIPLIER
-  logic signed [MUL_W-1:0]     mul_a;
-  logic signed [MUL_W-1:0]     mul_b;
-  logic signed [MUL_W-1:0]     mul_a_q;
-  logic signed [MUL_W-1:0]     mul_b_q;
-  logic signed [PROD_W-MUL_SPLIT:0] mul_lo;
-  logic signed [PROD_W-MUL_SPLIT-1:0] mul_hi;
   logic signed [PROD_W-1:0]    mul_out;
-  logic                        mul_state;
-
-  // CORDIC
-  logic                        cordic_start;
-  logic                        cordic_vectoring;
-  logic signed [XY_W-1:0]      cordic_x_in;
-  logic signed [XY_W-1:0]      cordic_y_in;
-  logic signed [ANGLE_W-1:0]   cordic_z_in;
-  logic                        cordic_done;
-  logic signed [XY_W-1:0]      cordic_x;
-  logic signed [XY_W-1:0]      cordic_y;
-  logic signed [ANGLE_W-1:0]   cordic_z;
 
   // CONTEXT STORE
   logic                        ctx_rd_en;
@@ -174,7 +142,7 @@ module rdm_ddet
   logic                        accept_marker;
   logic                        out_of_reset;
 
-  // NORMALIZATION AND ROTATION CONTROL
+  // DOPPLER AVERAGE
   logic signed [ZAVG_W-1:0] zbase_i;
   logic signed [ZAVG_W-1:0] zbase_q;
   logic signed [ZAVG_W:0]   zdiff_i;
@@ -189,18 +157,6 @@ module rdm_ddet
   logic [ZAVG_W-HALF_W:0]   zsum_hi_b_i;
   logic [ZAVG_W-HALF_W:0]   zsum_hi_a_q;
   logic [ZAVG_W-HALF_W:0]   zsum_hi_b_q;
-  logic [ZAVG_W-1:0]        zmag_i_q;
-  logic [ZAVG_W-1:0]        zmag_q_q;
-  logic [ZAVG_W-1:0] zmag_i;
-  logic [ZAVG_W-1:0] zmag_q;
-  logic [ZAVG_W-1:0] zmag_max;
-  logic [5:0]        zbits;
-  logic signed [XY_W-1:0] vec_x;
-  logic signed [XY_W-1:0] vec_y;
-  logic                   vec_negate;
-  logic signed [PHASOR_W-1:0] rot_angle;
-  logic signed [XY_W-1:0]     rot_x;
-  logic signed [XY_W-1:0]     rot_y;
 
   // ROUNDING HELPERS
   // Rounds by one shift of s - 1, an increment and a final halving, which equals
@@ -214,19 +170,6 @@ module rdm_ddet
     partial = ($signed({value[PROD_W-1], value}) >>> (shift - 6'd1)) + (PROD_W + 1)'(1);
     return PROD_W'(partial >>> 1);
   endfunction
-
-  function automatic logic signed [PHASOR_W-1:0] phasor_round(logic signed [XY_W-1:0] value);
-    return PHASOR_W'((value + XY_W'(2)) >>> 2);
-  endfunction
-
-  // The angle wraps modulo one turn, so the bits above it are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [PHASOR_W-1:0] phi_next();
-    logic [ANGLE_W-1:0] biased;
-    biased = cordic_z + ANGLE_W'(32);
-    return z_zero ? '0 : biased[PHASOR_W+5:6];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // No transfer is taken while the unit is in reset.
   always_ff @(posedge clk) begin
@@ -283,8 +226,8 @@ module rdm_ddet
   // An item is taken only with a free output slot, and it leaves before the next is taken.
   assign accept        = (state == ST_IDLE) && (inq_count != '0) &&
                          (fifo_count < FIFO_CNT_W'(FIFO_DEPTH));
-  assign accept_marker = (state == ST_FETCH) && (step == 3'd1) && (inq_rd_data.hdr.kind == KIND_APPLY);
-  assign ctx_rd_en     = (state == ST_FETCH) && (step == 3'd1) && !accept_marker;
+  assign accept_marker = (state == ST_FETCH) && step && (inq_rd_data.hdr.kind == KIND_APPLY);
+  assign ctx_rd_en     = (state == ST_FETCH) && step && !accept_marker;
 
   // SEQUENCER
   always_ff @(posedge clk) begin
@@ -296,27 +239,23 @@ module rdm_ddet
         ST_IDLE: begin
           if (accept) begin
             state <= ST_FETCH;
-            step  <= '0;
+            step  <= 1'b0;
           end
         end
         ST_FETCH: begin
-          step <= step + 3'd1;
-          if (step == 3'd1) begin
+          step <= !step;
+          if (step) begin
             state <= accept_marker ? ST_IDLE : ST_READ;
-            step  <= '0;
           end
         end
         ST_READ: begin
-          step <= step + 3'd1;
-          if (step == 3'd1) begin
+          step <= !step;
+          if (step) begin
             state <= ST_ZMUL;
-            step  <= '0;
           end
         end
         ST_ZMUL, ST_TMUL, ST_DMUL, ST_UMUL: begin
-          step <= step + 3'd1;
-          if (step == 3'd6) begin
-            step  <= '0;
+          if (mul.done) begin
             state <= (state == ST_ZMUL) ? ST_ZDIFF :
                      (state == ST_TMUL) ? ST_DMUL :
                      (state == ST_DMUL) ? ST_DSUM : ST_EMIT;
@@ -324,22 +263,9 @@ module rdm_ddet
         end
         ST_ZDIFF: state <= ST_ZAVG;
         ST_ZAVG:  state <= ST_ZHIGH;
-        ST_ZHIGH: state <= ST_ZABS;
-        ST_ZABS:  state <= ST_NORM;
-        ST_NORM:  state <= ST_SHIFT;
-        ST_SHIFT: state <= ST_VEC;
-        ST_VEC: begin
-          if (cordic_done) begin
-            state <= ST_ROT1;
-          end
-        end
-        ST_ROT1: begin
-          if (cordic_done) begin
-            state <= ST_ROT2;
-          end
-        end
-        ST_ROT2: begin
-          if (cordic_done) begin
+        ST_ZHIGH: state <= ST_PHASE;
+        ST_PHASE: begin
+          if (phase.done) begin
             state <= ST_TMUL;
           end
         end
@@ -353,7 +279,7 @@ module rdm_ddet
 
   // ITEM CAPTURE, the queue output registered by the wrapper
   always_ff @(posedge clk) begin
-    if (state == ST_FETCH && step == 3'd1) begin
+    if (state == ST_FETCH && step) begin
       hdr     <= inq_rd_data.hdr;
       xm_i    <= inq_rd_data.xm_i;
       xm_q    <= inq_rd_data.xm_q;
@@ -367,7 +293,7 @@ module rdm_ddet
 
   // CONTEXT READ, registered by the wrapper
   always_ff @(posedge clk) begin
-    if (state == ST_READ && step == 3'd1) begin
+    if (state == ST_READ && step) begin
       {zavg_i, zavg_q, yprev_i, yprev_q, present_prev} <= ctx_rd_data;
     end else if (state == ST_ZHIGH && present) begin
       zavg_i <= ZAVG_W'({zsum_hi_a_i + zsum_hi_b_i + (ZAVG_W + 1 - HALF_W)'(zsum_lo_i[HALF_W]),
@@ -377,71 +303,61 @@ module rdm_ddet
     end
   end
 
-  // MULTIPLIER OPERANDS
+  // MULTIPLIER PASSES
+  // P1 and P2 go in as the first operand, which leaves every product unchanged.
   always_comb begin
-    mul_a = '0;
-    mul_b = '0;
+    mul.issue = (state == ST_ZMUL) || (state == ST_TMUL) ||
+                (state == ST_DMUL) || (state == ST_UMUL);
+    mul.a_re  = '0;
+    mul.a_im  = '0;
+    mul.b_re  = '0;
+    mul.b_im  = '0;
     case (state)
       ST_ZMUL: begin
-        case (step)
-          3'd0:    begin mul_a = MUL_W'(xp_i); mul_b = MUL_W'(xm_i); end
-          3'd1:    begin mul_a = MUL_W'(xp_q); mul_b = MUL_W'(xm_q); end
-          3'd2:    begin mul_a = MUL_W'(xp_q); mul_b = MUL_W'(xm_i); end
-          default: begin mul_a = MUL_W'(xp_i); mul_b = MUL_W'(xm_q); end
-        endcase
+        mul.a_re = MUL_W'(xp_i);
+        mul.a_im = MUL_W'(xp_q);
+        mul.b_re = MUL_W'(xm_i);
+        mul.b_im = MUL_W'(xm_q);
       end
       ST_TMUL: begin
-        case (step)
-          3'd0:    begin mul_a = MUL_W'(xm_i); mul_b = MUL_W'(p1_cos); end
-          3'd1:    begin mul_a = MUL_W'(xm_q); mul_b = MUL_W'(p1_sin); end
-          3'd2:    begin mul_a = MUL_W'(xm_i); mul_b = MUL_W'(p1_sin); end
-          default: begin mul_a = MUL_W'(xm_q); mul_b = MUL_W'(p1_cos); end
-        endcase
+        mul.a_re = MUL_W'(phase.p1_cos);
+        mul.a_im = MUL_W'(phase.p1_sin);
+        mul.b_re = MUL_W'(xm_i);
+        mul.b_im = MUL_W'(xm_q);
       end
       ST_DMUL: begin
-        case (step)
-          3'd0:    begin mul_a = MUL_W'(y_i); mul_b = MUL_W'(yprev_i); end
-          3'd1:    begin mul_a = MUL_W'(y_q); mul_b = MUL_W'(yprev_q); end
-          3'd2:    begin mul_a = MUL_W'(y_q); mul_b = MUL_W'(yprev_i); end
-          default: begin mul_a = MUL_W'(y_i); mul_b = MUL_W'(yprev_q); end
-        endcase
+        mul.a_re = MUL_W'(y_i);
+        mul.a_im = MUL_W'(y_q);
+        mul.b_re = MUL_W'(yprev_i);
+        mul.b_im = MUL_W'(yprev_q);
       end
       ST_UMUL: begin
-        case (step)
-          3'd0:    begin mul_a = MUL_W'(d1_i); mul_b = MUL_W'(p2_cos); end
-          3'd1:    begin mul_a = MUL_W'(d1_q); mul_b = MUL_W'(p2_sin); end
-          3'd2:    begin mul_a = MUL_W'(d1_i); mul_b = MUL_W'(p2_sin); end
-          default: begin mul_a = MUL_W'(d1_q); mul_b = MUL_W'(p2_cos); end
-        endcase
+        mul.a_re = MUL_W'(phase.p2_cos);
+        mul.a_im = MUL_W'(phase.p2_sin);
+        mul.b_re = MUL_W'(d1_i);
+        mul.b_im = MUL_W'(d1_q);
       end
       default: begin
       end
     endcase
   end
 
-  assign mul_state = (state == ST_ZMUL) || (state == ST_TMUL) ||
-                     (state == ST_DMUL) || (state == ST_UMUL);
+  assign prod[0] = mul.product[0];
+  assign prod[1] = mul.product[1];
+  assign prod[2] = mul.product[2];
+  assign mul_out = mul.product[3];
 
-  // Operands and product are both registered, so the multiplier has a whole cycle.
-  // The product is built from two registered halves of the second operand.
-  always_ff @(posedge clk) begin
-    mul_a_q <= mul_a;
-    mul_b_q <= mul_b;
-    mul_lo  <= mul_a_q * $signed({1'b0, mul_b_q[MUL_SPLIT-1:0]});
-    mul_hi  <= mul_a_q * $signed(mul_b_q[MUL_W-1:MUL_SPLIT]);
-    mul_out <= (PROD_W'(mul_hi) <<< MUL_SPLIT) + PROD_W'(mul_lo);
-  end
-
-  // The product issued at step k is collected at step k + 3.
-  always_ff @(posedge clk) begin
-    if (mul_state && step >= 3'd3) begin
-      prod[2'(step - 3'd3)] <= mul_out;
-    end
-  end
+  rdm_ddet_mul #(
+    .MUL_W(MUL_W)
+  ) u_mul (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .pass (mul)
+  );
 
   // DATA STRIPPING AND DOPPLER AVERAGE
   always_ff @(posedge clk) begin
-    if (state == ST_ZMUL && step == 3'd6) begin
+    if (state == ST_ZMUL && mul.done) begin
       z_i <= ZPROD_W'(prod[0] + prod[1]);
       z_q <= ZPROD_W'(prod[2] - mul_out);
     end
@@ -468,7 +384,7 @@ module rdm_ddet
   assign zbase_q_ext = (ZAVG_W + 1)'(zbase_q_q);
 
   always_ff @(posedge clk) begin
-    if (state == ST_ZMUL && step == 3'd6) begin
+    if (state == ST_ZMUL && mul.done) begin
       zbase_i_q <= zbase_i;
       zbase_q_q <= zbase_q;
     end
@@ -486,103 +402,23 @@ module rdm_ddet
     end
   end
 
-  // NORMALIZATION FOR THE VECTORING CORDIC
-  always_comb begin
-    zmag_i   = zavg_i[ZAVG_W-1] ? ZAVG_W'(-zavg_i) : ZAVG_W'(zavg_i);
-    zmag_q   = zavg_q[ZAVG_W-1] ? ZAVG_W'(-zavg_q) : ZAVG_W'(zavg_q);
-    zmag_max = (zmag_i_q > zmag_q_q) ? zmag_i_q : zmag_q_q;
-    zbits    = '0;
-    for (int unsigned bit_index = 0; bit_index < ZAVG_W; bit_index++) begin
-      if (zmag_max[bit_index]) begin
-        zbits = 6'(bit_index + 1);
-      end
-    end
-  end
+  // DOPPLER PHASE
+  assign phase.start = (state == ST_ZHIGH);
+  assign phase.z_i   = zavg_i;
+  assign phase.z_q   = zavg_q;
 
-  always_ff @(posedge clk) begin
-    if (state == ST_ZABS) begin
-      zmag_i_q <= zmag_i;
-      zmag_q_q <= zmag_q;
-    end
-    if (state == ST_NORM) begin
-      norm_shift <= (zbits > 6'd17) ? zbits - 6'd17 : 6'd0;
-      z_zero     <= (zavg_i == '0) && (zavg_q == '0);
-    end
-  end
-
-  // After the shift both rails fit 18 bits, so the narrower copy keeps the sign.
-  always_comb begin
-    vec_x      = XY_W'(zavg_i >>> norm_shift);
-    vec_y      = XY_W'(zavg_q >>> norm_shift);
-    vec_negate = vec_x[XY_W-1];
-  end
-
-  // CORDIC CONTROL
-  always_comb begin
-    rot_angle = (state == ST_VEC) ? phi_next() : PHASOR_W'(-(2 * phi));
-    case (rot_angle[PHASOR_W-1:PHASOR_W-2])
-      2'd0:    begin rot_x = XY_W'(PHASOR_X0);  rot_y = '0;                end
-      2'd1:    begin rot_x = '0;                rot_y = XY_W'(PHASOR_X0);  end
-      2'd2:    begin rot_x = -XY_W'(PHASOR_X0); rot_y = '0;                end
-      default: begin rot_x = '0;                rot_y = -XY_W'(PHASOR_X0); end
-    endcase
-  end
-
-
-  always_comb begin
-    cordic_start     = 1'b0;
-    cordic_vectoring = 1'b0;
-    cordic_x_in      = '0;
-    cordic_y_in      = '0;
-    cordic_z_in      = '0;
-    if (state == ST_SHIFT) begin
-      cordic_start     = 1'b1;
-      cordic_vectoring = 1'b1;
-      cordic_x_in      = vec_negate ? -(vec_x <<< 2) : (vec_x <<< 2);
-      cordic_y_in      = vec_negate ? -(vec_y <<< 2) : (vec_y <<< 2);
-      cordic_z_in      = vec_negate ? ANGLE_W'(1 << 21) : '0;
-    end else if ((state == ST_VEC || state == ST_ROT1) && cordic_done) begin
-      cordic_start = (state == ST_VEC) || (state == ST_ROT1);
-      cordic_x_in  = rot_x;
-      cordic_y_in  = rot_y;
-      cordic_z_in  = ANGLE_W'({rot_angle[PHASOR_W-3:0], 6'b0});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ST_VEC && cordic_done) begin
-      phi <= phi_next();
-    end
-    if (state == ST_ROT1 && cordic_done) begin
-      p1_cos <= phasor_round(cordic_x);
-      p1_sin <= phasor_round(cordic_y);
-    end
-    if (state == ST_ROT2 && cordic_done) begin
-      p2_cos <= phasor_round(cordic_x);
-      p2_sin <= phasor_round(cordic_y);
-    end
-  end
-
-  rdm_ddet_cordic #(
-    .XY_W(XY_W),
-    .Z_W (ANGLE_W)
-  ) u_cordic (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .start    (cordic_start),
-    .vectoring(cordic_vectoring),
-    .x_in     (cordic_x_in),
-    .y_in     (cordic_y_in),
-    .z_in     (cordic_z_in),
-    .done     (cordic_done),
-    .x_out    (cordic_x),
-    .y_out    (cordic_y),
-    .z_out    (cordic_z)
+  rdm_ddet_phase #(
+    .ZAVG_W  (ZAVG_W),
+    .PHASOR_W(PHASOR_W)
+  ) u_phase (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .phase(phase)
   );
 
   // PSEUDO-MATCHED FILTER
   always_ff @(posedge clk) begin
-    if (state == ST_TMUL && step == 3'd6) begin
+    if (state == ST_TMUL && mul.done) begin
       y_i <= Y_W'(xp_i) + Y_W'(round_shift(prod[0] - prod[1], 6'd14));
       y_q <= Y_W'(xp_q) + Y_W'(round_shift(prod[2] + mul_out, 6'd14));
     end
@@ -592,7 +428,7 @@ module rdm_ddet
   assign mul_out_inv = ~mul_out;
 
   always_ff @(posedge clk) begin
-    if (state == ST_DMUL && step == 3'd6) begin
+    if (state == ST_DMUL && mul.done) begin
       d_lo_i <= (HALF_W + 1)'(prod[0][HALF_W-1:0]) + (HALF_W + 1)'(prod[1][HALF_W-1:0]);
       d_lo_q <= (HALF_W + 1)'(prod[2][HALF_W-1:0]) + (HALF_W + 1)'(mul_out_inv[HALF_W-1:0]) +
                 (HALF_W + 1)'(1);
@@ -665,7 +501,7 @@ module rdm_ddet
   endfunction
 
   always_ff @(posedge clk) begin
-    if (state == ST_UMUL && step == 3'd6) begin
+    if (state == ST_UMUL && mul.done) begin
       soft_i <= soft_clamp(round_shift(prod[0] - prod[1], 6'd14));
       soft_q <= soft_clamp(round_shift(prod[2] + mul_out, 6'd14));
     end
