@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from rdm_model.fixed.tim import Timing  # noqa: E402
 
 CHANNELS = (3, 47)
+KINDS = {3: ("clip", "ladder"), 47: ("wide", "ladder")}
 COMMAND = "python3 dv/tb/tim/gen.py"
 
 
@@ -69,11 +70,20 @@ def burst_plan(rng, symbols):
     return states[:symbols]
 
 
-def timing_fields(rng):
+def timing_fields(rng, kind):
     n_track = int(rng.integers(1, 9))
     n_max = min(1023, n_track << int(rng.integers(0, 6)))
+    fade_step = int(rng.integers(1, 7))
+    if kind == "clip":
+        # N_MAX off the doubling ladder, so min(2N, N_MAX) clips and the halving passes odd sizes
+        n_max = int(rng.integers(2 * n_track + 1, 4 * n_track + 40))
+        fade_step = int(rng.integers(1, 3))
+    elif kind == "wide":
+        n_track = int(rng.integers(128, 256))
+        n_max = 1023
+        fade_step = int(rng.integers(1, 3))
     return {"ACQ_STEP": int(rng.integers(1, 5)), "N_TRACK": n_track, "N_MAX": n_max,
-            "FADE_STEP": int(rng.integers(1, 7))}
+            "FADE_STEP": fade_step}
 
 
 def timing_word(fields):
@@ -95,7 +105,7 @@ def main():
     for ch in CHANNELS:
         items = []
         for config in range(2):
-            fields = timing_fields(rng)
+            fields = timing_fields(rng, KINDS[ch][config])
             count = int(rng.integers(1200, 2000))
             samples = burst_samples(rng, count) if config == 0 else random_samples(rng, count)
             plan = burst_plan(rng, count // 3 + 8)
