@@ -28,7 +28,8 @@ step        cycles  work
 ==========  ======  ==============================================
 fetch       3       take the symbol from the input queue
 read        2       channel context, output registered
-z product   7       four products of x+ and conj(x-); operands, two partial products and the sum registered
+z product   7       four products of x+ and conj(x-), the low halves of z summed
+z sum       1       high halves of z with the registered carry
 average     3       Z difference, then the sum in two halves; cleared on a rise of ``present`` in acquisition
 normalize   3       rail magnitudes, largest rail, shift to 17 bits
 vectoring   17      phi = arg Z
@@ -41,8 +42,8 @@ residual    7       d1·P2, round, clamp to ±63
 emit        1       context write back, output push
 ==========  ======  ==============================================
 
-A symbol takes about 94 cycles. At the full rate budget the average load is
-0.375 symbols per input sample, or about 35 of every 100 cycles.
+A symbol takes about 95 cycles. At the full rate budget the average load is
+0.375 symbols per input sample, or about 36 of every 100 cycles.
 
 Context store
 -------------
@@ -57,7 +58,7 @@ Queues
 
 The input queue holds NUM_CH symbols. In the worst case every channel's symbol
 arrives within one sweep (channels restarted on one sample). Draining 48 of
-them takes 48 × 94 = 4,512 cycles, about 45 samples at S = 100, while the next
+them takes 48 × 95 = 4,560 cycles, about 46 samples at S = 100, while the next
 symbol of any one channel comes at least 3 of its 4-sps samples later, which
 is 48 input samples at 9,600 sym/s. At S_min with fewer channels the ratio is
 the same or better, because S_min grows with the rate units in use. A channel
@@ -66,6 +67,6 @@ recovery is never held up by the detector for longer than the drain.
 
 The output queue holds 4 items and a symbol is taken only when it has a free
 slot. The unit's share of the D_APPLY latency is the queue drain, at most
-4,512 cycles at S = 100, which is 45 samples of the 128. The detector is the
+4,560 cycles at S = 100, which is 46 samples of the 128. The detector is the
 slowest stage in the aligned case, so the units around it overlap with its
 drain rather than add to it.

@@ -183,8 +183,10 @@ presented in the first cycle after it. A separate instance of the phase
 detector is checked on the zero line of every table entry and at the vote gate
 threshold. The large build also runs the items of dv/tests/cases/tim_model,
 written by dv/tb/tim/gen.py from the bit-exact model (two channels, two
-configurations each, 1,622 symbols), and compares its symbols with the
-model's. The run ends with a check that tracking steps, N doubling up to
+configurations each, 1,468 symbols), and compares its symbols with the
+model's. One configuration of each channel is drawn so that N is clipped by
+N_MAX and passes odd sizes as it halves, and one has N_TRACK above 127 and
+N_MAX = 1023. The run ends with a check that tracking steps, N doubling up to
 N_MAX and halving, gated votes, wave restarts and feedback stalls were all
 reached.
 

@@ -50,6 +50,7 @@ module rdm_ddet
     ST_FETCH,
     ST_READ,
     ST_ZMUL,
+    ST_ZSUM,
     ST_ZDIFF,
     ST_ZAVG,
     ST_ZHIGH,
@@ -93,6 +94,12 @@ module rdm_ddet
   // WORKING VALUES
   logic signed [ZPROD_W-1:0]   z_i;
   logic signed [ZPROD_W-1:0]   z_q;
+  logic [HALF_W:0]             z_lo_i;       // low half with its carry
+  logic [HALF_W:0]             z_lo_q;
+  logic [ZPROD_W-HALF_W-1:0]   z_hi_a_i;
+  logic [ZPROD_W-HALF_W-1:0]   z_hi_b_i;
+  logic [ZPROD_W-HALF_W-1:0]   z_hi_a_q;
+  logic [ZPROD_W-HALF_W-1:0]   z_hi_b_q;
   logic signed [Y_W-1:0]       y_i;
   logic signed [Y_W-1:0]       y_q;
   logic signed [D_W-1:0]       d_i;
@@ -256,11 +263,12 @@ module rdm_ddet
         end
         ST_ZMUL, ST_TMUL, ST_DMUL, ST_UMUL: begin
           if (mul.done) begin
-            state <= (state == ST_ZMUL) ? ST_ZDIFF :
+            state <= (state == ST_ZMUL) ? ST_ZSUM :
                      (state == ST_TMUL) ? ST_DMUL :
                      (state == ST_DMUL) ? ST_DSUM : ST_EMIT;
           end
         end
+        ST_ZSUM:  state <= ST_ZDIFF;
         ST_ZDIFF: state <= ST_ZAVG;
         ST_ZAVG:  state <= ST_ZHIGH;
         ST_ZHIGH: state <= ST_PHASE;
@@ -358,8 +366,17 @@ module rdm_ddet
   // DATA STRIPPING AND DOPPLER AVERAGE
   always_ff @(posedge clk) begin
     if (state == ST_ZMUL && mul.done) begin
-      z_i <= ZPROD_W'(prod[0] + prod[1]);
-      z_q <= ZPROD_W'(prod[2] - mul_out);
+      z_lo_i   <= (HALF_W + 1)'(prod[0][HALF_W-1:0]) + (HALF_W + 1)'(prod[1][HALF_W-1:0]);
+      z_lo_q   <= (HALF_W + 1)'(prod[2][HALF_W-1:0]) + (HALF_W + 1)'(mul_out_inv[HALF_W-1:0]) +
+                  (HALF_W + 1)'(1);
+      z_hi_a_i <= prod[0][ZPROD_W-1:HALF_W];
+      z_hi_b_i <= prod[1][ZPROD_W-1:HALF_W];
+      z_hi_a_q <= prod[2][ZPROD_W-1:HALF_W];
+      z_hi_b_q <= mul_out_inv[ZPROD_W-1:HALF_W];
+    end
+    if (state == ST_ZSUM) begin
+      z_i <= {z_hi_a_i + z_hi_b_i + (ZPROD_W - HALF_W)'(z_lo_i[HALF_W]), z_lo_i[HALF_W-1:0]};
+      z_q <= {z_hi_a_q + z_hi_b_q + (ZPROD_W - HALF_W)'(z_lo_q[HALF_W]), z_lo_q[HALF_W-1:0]};
     end
   end
 
@@ -376,7 +393,9 @@ module rdm_ddet
   end
 
   // The base is chosen with the products, the difference takes a cycle, and the
-  // sum two with a registered carry.
+  // sum two with a registered carry. The difference and sum registers load every cycle
+  // because synthesis otherwise shares one adder between ZDIFF and ZAVG behind a state
+  // decode, which misses the clock. Their inputs are steady from ZDIFF to the end of ZHIGH.
   logic [ZAVG_W:0] zbase_i_ext;
   logic [ZAVG_W:0] zbase_q_ext;
 
@@ -388,18 +407,17 @@ module rdm_ddet
       zbase_i_q <= zbase_i;
       zbase_q_q <= zbase_q;
     end
-    if (state == ST_ZDIFF) begin
-      zdiff_i_q <= zdiff_i;
-      zdiff_q_q <= zdiff_q;
-    end
-    if (state == ST_ZAVG) begin
-      zsum_lo_i   <= (HALF_W + 1)'(zbase_i_ext[HALF_W-1:0]) + (HALF_W + 1)'(zdiff_i_q[HALF_W-1:0]);
-      zsum_lo_q   <= (HALF_W + 1)'(zbase_q_ext[HALF_W-1:0]) + (HALF_W + 1)'(zdiff_q_q[HALF_W-1:0]);
-      zsum_hi_a_i <= zbase_i_ext[ZAVG_W:HALF_W];
-      zsum_hi_b_i <= zdiff_i_q[ZAVG_W:HALF_W];
-      zsum_hi_a_q <= zbase_q_ext[ZAVG_W:HALF_W];
-      zsum_hi_b_q <= zdiff_q_q[ZAVG_W:HALF_W];
-    end
+  end
+
+  always_ff @(posedge clk) begin
+    zdiff_i_q   <= zdiff_i;
+    zdiff_q_q   <= zdiff_q;
+    zsum_lo_i   <= (HALF_W + 1)'(zbase_i_ext[HALF_W-1:0]) + (HALF_W + 1)'(zdiff_i_q[HALF_W-1:0]);
+    zsum_lo_q   <= (HALF_W + 1)'(zbase_q_ext[HALF_W-1:0]) + (HALF_W + 1)'(zdiff_q_q[HALF_W-1:0]);
+    zsum_hi_a_i <= zbase_i_ext[ZAVG_W:HALF_W];
+    zsum_hi_b_i <= zdiff_i_q[ZAVG_W:HALF_W];
+    zsum_hi_a_q <= zbase_q_ext[ZAVG_W:HALF_W];
+    zsum_hi_b_q <= zdiff_q_q[ZAVG_W:HALF_W];
   end
 
   // DOPPLER PHASE
