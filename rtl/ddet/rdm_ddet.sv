@@ -350,10 +350,10 @@ module rdm_ddet
     endcase
   end
 
-  assign prod[0] = mul.product[0];
-  assign prod[1] = mul.product[1];
-  assign prod[2] = mul.product[2];
-  assign mul_out = mul.product[3];
+  assign prod[0] = mul.result[0];
+  assign prod[1] = mul.result[1];
+  assign prod[2] = mul.result[2];
+  assign mul_out = mul.result[3];
 
   rdm_ddet_mul #(
     .MUL_W(MUL_W)

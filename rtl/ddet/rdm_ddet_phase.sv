@@ -1,18 +1,18 @@
 // Doppler phase of the detector: arg Z by vectoring, then the phasors of phi and -2 phi.
 module rdm_ddet_phase #(
-  parameter int unsigned ZAVG_W   = 40,
-  parameter int unsigned PHASOR_W = 16
+    parameter int unsigned ZAVG_W   = 40,
+    parameter int unsigned PHASOR_W = 16
 ) (
-  input logic            clk,
-  input logic            rst_n,
-  rdm_ddet_phase_if.unit phase
+    input logic                  clk,
+    input logic                  rst_n,
+          rdm_ddet_phase_if.unit phase
 );
 
-  localparam int unsigned XY_W      = 22;
-  localparam int unsigned ANGLE_W   = 24;
-  localparam int unsigned SHIFT_W   = 6;
-  localparam int unsigned VEC_BITS  = 17;     // vectoring input magnitude
-  localparam int signed   PHASOR_X0 = 39797;  // round(2^16 / K)
+  localparam int unsigned XY_W = 22;
+  localparam int unsigned ANGLE_W = 24;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned VEC_BITS = 17;  // vectoring input magnitude
+  localparam int signed PHASOR_X0 = 39797;  // round(2^16 / K)
 
   typedef enum logic [2:0] {
     PH_IDLE,
@@ -24,37 +24,37 @@ module rdm_ddet_phase #(
     PH_ROT2
   } phase_state_e;
 
-  phase_state_e               state;
+  phase_state_e                state;
 
   // NORMALIZATION
-  logic [ZAVG_W-1:0]          zmag_i;
-  logic [ZAVG_W-1:0]          zmag_q;
-  logic [ZAVG_W-1:0]          zmag_i_q;
-  logic [ZAVG_W-1:0]          zmag_q_q;
-  logic [ZAVG_W-1:0]          zmag_max;
-  logic [SHIFT_W-1:0]         zbits;
-  logic [SHIFT_W-1:0]         norm_shift;
-  logic                       z_zero;
-  logic signed [XY_W-1:0]     vec_x;
-  logic signed [XY_W-1:0]     vec_y;
-  logic                       vec_negate;
+  logic         [  ZAVG_W-1:0] zmag_i;
+  logic         [  ZAVG_W-1:0] zmag_q;
+  logic         [  ZAVG_W-1:0] zmag_i_q;
+  logic         [  ZAVG_W-1:0] zmag_q_q;
+  logic         [  ZAVG_W-1:0] zmag_max;
+  logic         [ SHIFT_W-1:0] zbits;
+  logic         [ SHIFT_W-1:0] norm_shift;
+  logic                        z_zero;
+  logic signed  [    XY_W-1:0] vec_x;
+  logic signed  [    XY_W-1:0] vec_y;
+  logic                        vec_negate;
 
   // ROTATION
-  logic signed [PHASOR_W-1:0] phi;
-  logic signed [PHASOR_W-1:0] rot_angle;
-  logic signed [XY_W-1:0]     rot_x;
-  logic signed [XY_W-1:0]     rot_y;
+  logic signed  [PHASOR_W-1:0] phi;
+  logic signed  [PHASOR_W-1:0] rot_angle;
+  logic signed  [    XY_W-1:0] rot_x;
+  logic signed  [    XY_W-1:0] rot_y;
 
   // CORDIC
-  logic                       cordic_start;
-  logic                       cordic_vectoring;
-  logic signed [XY_W-1:0]     cordic_x_in;
-  logic signed [XY_W-1:0]     cordic_y_in;
-  logic signed [ANGLE_W-1:0]  cordic_z_in;
-  logic                       cordic_done;
-  logic signed [XY_W-1:0]     cordic_x;
-  logic signed [XY_W-1:0]     cordic_y;
-  logic signed [ANGLE_W-1:0]  cordic_z;
+  logic                        cordic_start;
+  logic                        cordic_vectoring;
+  logic signed  [    XY_W-1:0] cordic_x_in;
+  logic signed  [    XY_W-1:0] cordic_y_in;
+  logic signed  [ ANGLE_W-1:0] cordic_z_in;
+  logic                        cordic_done;
+  logic signed  [    XY_W-1:0] cordic_x;
+  logic signed  [    XY_W-1:0] cordic_y;
+  logic signed  [ ANGLE_W-1:0] cordic_z;
 
   function automatic logic signed [PHASOR_W-1:0] phasor_round(logic signed [XY_W-1:0] value);
     return PHASOR_W'((value + XY_W'(2)) >>> 2);
@@ -98,7 +98,7 @@ module rdm_ddet_phase #(
             state <= PH_IDLE;
           end
         end
-        default: state <= PH_IDLE;
+        default:  state <= PH_IDLE;
       endcase
     end
   end
@@ -140,10 +140,22 @@ module rdm_ddet_phase #(
   always_comb begin
     rot_angle = (state == PH_VEC) ? phi_next() : PHASOR_W'(-(2 * phi));
     case (rot_angle[PHASOR_W-1:PHASOR_W-2])
-      2'd0:    begin rot_x = XY_W'(PHASOR_X0);  rot_y = '0;                end
-      2'd1:    begin rot_x = '0;                rot_y = XY_W'(PHASOR_X0);  end
-      2'd2:    begin rot_x = -XY_W'(PHASOR_X0); rot_y = '0;                end
-      default: begin rot_x = '0;                rot_y = -XY_W'(PHASOR_X0); end
+      2'd0: begin
+        rot_x = XY_W'(PHASOR_X0);
+        rot_y = '0;
+      end
+      2'd1: begin
+        rot_x = '0;
+        rot_y = XY_W'(PHASOR_X0);
+      end
+      2'd2: begin
+        rot_x = -XY_W'(PHASOR_X0);
+        rot_y = '0;
+      end
+      default: begin
+        rot_x = '0;
+        rot_y = -XY_W'(PHASOR_X0);
+      end
     endcase
   end
 
@@ -182,20 +194,20 @@ module rdm_ddet_phase #(
   end
 
   rdm_ddet_cordic #(
-    .XY_W(XY_W),
-    .Z_W (ANGLE_W)
+      .XY_W(XY_W),
+      .Z_W (ANGLE_W)
   ) u_cordic (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .start    (cordic_start),
-    .vectoring(cordic_vectoring),
-    .x_in     (cordic_x_in),
-    .y_in     (cordic_y_in),
-    .z_in     (cordic_z_in),
-    .done     (cordic_done),
-    .x_out    (cordic_x),
-    .y_out    (cordic_y),
-    .z_out    (cordic_z)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (cordic_start),
+      .vectoring(cordic_vectoring),
+      .x_in     (cordic_x_in),
+      .y_in     (cordic_y_in),
+      .z_in     (cordic_z_in),
+      .done     (cordic_done),
+      .x_out    (cordic_x),
+      .y_out    (cordic_y),
+      .z_out    (cordic_z)
   );
 
 endmodule
