@@ -20,7 +20,9 @@ module rdm_ddet
   localparam int unsigned MUL_W      = 21;
   localparam int unsigned PROD_W     = 2 * MUL_W;
   localparam int unsigned HALF_W     = 21;   // wide sums are split here with a registered carry
-  localparam int unsigned CTX_W      = 2 * ZAVG_W + 2 * Y_W + 1;
+  localparam int unsigned D2_W       = 13;   // residual-corrected symbol
+  localparam int unsigned LIMIT_W    = 3;    // soft limiter shift
+  localparam int unsigned SOFT_BITS  = 6;    // magnitude bits kept by the limiter
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned INQ_DEPTH  = NUM_CH;
   localparam int unsigned INQ_ADDR_W = (INQ_DEPTH > 1) ? $clog2(INQ_DEPTH) : 1;
@@ -31,8 +33,8 @@ module rdm_ddet
 
   localparam logic signed [2*MUL_W-1:0] PRE_HIGH  = (2 * MUL_W)'(PRE_MAX);
   localparam logic signed [2*MUL_W-1:0] PRE_LOW   = -(2 * MUL_W)'(PRE_MAX + 1);
-  localparam logic signed [2*MUL_W-1:0] SOFT_HIGH = (2 * MUL_W)'(SOFT_MAX);
-  localparam logic signed [2*MUL_W-1:0] SOFT_LOW  = -(2 * MUL_W)'(SOFT_MAX);
+  localparam logic signed [D2_W-1:0]    SOFT_HIGH = D2_W'(SOFT_MAX);
+  localparam logic signed [D2_W-1:0]    SOFT_LOW  = -D2_W'(SOFT_MAX);
 
   typedef struct packed {
     item_hdr_t               hdr;
@@ -45,7 +47,19 @@ module rdm_ddet
     logic                    track;
   } in_item_t;
 
-  typedef enum logic [3:0] {
+  typedef struct packed {
+    logic signed [ZAVG_W-1:0] zavg_i;
+    logic signed [ZAVG_W-1:0] zavg_q;
+    logic signed [Y_W-1:0]    y_i;
+    logic signed [Y_W-1:0]    y_q;
+    logic                     present;
+    logic                     track;
+    logic [LEVEL_W-1:0]       held;     // exponent held for the burst
+  } ctx_t;
+
+  localparam int unsigned CTX_W = $bits(ctx_t);
+
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_FETCH,
     ST_READ,
@@ -61,6 +75,8 @@ module rdm_ddet
     ST_SCALE,
     ST_CLAMP,
     ST_UMUL,
+    ST_LIMIT,
+    ST_SOFT,
     ST_EMIT
   } state_e;
 
@@ -90,6 +106,7 @@ module rdm_ddet
   logic signed [Y_W-1:0]       yprev_i;
   logic signed [Y_W-1:0]       yprev_q;
   logic                        present_prev;
+  logic [LEVEL_W-1:0]          held;
 
   // WORKING VALUES
   logic signed [ZPROD_W-1:0]   z_i;
@@ -125,8 +142,9 @@ module rdm_ddet
   // CONTEXT STORE
   logic                        ctx_rd_en;
   logic                        ctx_wr_en;
-  logic [CTX_W-1:0]            ctx_wr_data;
-  logic [CTX_W-1:0]            ctx_rd_data;
+  ctx_t                        ctx_wr_data;
+  ctx_t                        ctx_rd_data;
+  logic                        burst_end;
 
   // OUTPUT QUEUE
   out_item_t                   fifo_mem [FIFO_DEPTH];
@@ -265,7 +283,7 @@ module rdm_ddet
           if (mul.done) begin
             state <= (state == ST_ZMUL) ? ST_ZSUM :
                      (state == ST_TMUL) ? ST_DMUL :
-                     (state == ST_DMUL) ? ST_DSUM : ST_EMIT;
+                     (state == ST_DMUL) ? ST_DSUM : ST_LIMIT;
           end
         end
         ST_ZSUM:  state <= ST_ZDIFF;
@@ -280,6 +298,8 @@ module rdm_ddet
         ST_DSUM:  state <= ST_SCALE;
         ST_SCALE: state <= ST_CLAMP;
         ST_CLAMP: state <= ST_UMUL;
+        ST_LIMIT: state <= ST_SOFT;
+        ST_SOFT:  state <= ST_EMIT;
         default:  state <= ST_IDLE;
       endcase
     end
@@ -300,9 +320,23 @@ module rdm_ddet
   end
 
   // CONTEXT READ, registered by the wrapper
+  // The first symbol after a burst zeroes Z whatever its present, and a symbol in
+  // acquisition takes its own exponent as the held one.
+  assign burst_end = !track && ctx_rd_data.track;
+
   always_ff @(posedge clk) begin
     if (state == ST_READ && step) begin
-      {zavg_i, zavg_q, yprev_i, yprev_q, present_prev} <= ctx_rd_data;
+      yprev_i      <= ctx_rd_data.y_i;
+      yprev_q      <= ctx_rd_data.y_q;
+      present_prev <= ctx_rd_data.present;
+      held         <= track ? ctx_rd_data.held : level;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_READ && step) begin
+      zavg_i <= burst_end ? '0 : ctx_rd_data.zavg_i;
+      zavg_q <= burst_end ? '0 : ctx_rd_data.zavg_q;
     end else if (state == ST_ZHIGH && present) begin
       zavg_i <= ZAVG_W'({zsum_hi_a_i + zsum_hi_b_i + (ZAVG_W + 1 - HALF_W)'(zsum_lo_i[HALF_W]),
                          zsum_lo_i[HALF_W-1:0]});
@@ -467,10 +501,10 @@ module rdm_ddet
   logic signed [PROD_W-1:0] scaled_q;
   logic [5:0]               level_shift;
 
-  // The shift is known from the symbol's level, so it is registered well before use.
+  // The shift is known from the held exponent, so it is registered well before use.
   always_ff @(posedge clk) begin
-    if (state == ST_READ) begin
-      level_shift <= (level > LEVEL_W'(NORM_C)) ? 6'(level - LEVEL_W'(NORM_C)) : '0;
+    if (state == ST_ZMUL) begin
+      level_shift <= (held > LEVEL_W'(NORM_C)) ? 6'(held - LEVEL_W'(NORM_C)) : '0;
     end
   end
 
@@ -507,28 +541,70 @@ module rdm_ddet
     end
   end
 
-  // RESIDUAL DOPPLER REMOVAL AND SOFT OUTPUT
-  function automatic logic signed [SOFT_W-1:0] soft_clamp(logic signed [PROD_W-1:0] value);
-    if (value > SOFT_HIGH) begin
-      return SOFT_W'(SOFT_HIGH);
-    end
-    if (value < SOFT_LOW) begin
-      return SOFT_W'(SOFT_LOW);
-    end
-    return SOFT_W'(value);
-  endfunction
+  // RESIDUAL DOPPLER REMOVAL
+  logic signed [D2_W-1:0]  d2_i;
+  logic signed [D2_W-1:0]  d2_q;
 
   always_ff @(posedge clk) begin
     if (state == ST_UMUL && mul.done) begin
-      soft_i <= soft_clamp(round_shift(prod[0] - prod[1], 6'd14));
-      soft_q <= soft_clamp(round_shift(prod[2] + mul_out, 6'd14));
+      d2_i <= D2_W'(round_shift(prod[0] - prod[1], 6'd14));
+      d2_q <= D2_W'(round_shift(prod[2] + mul_out, 6'd14));
+    end
+  end
+
+  // SOFT LIMITER
+  // One shift for both rails keeps the angle of a strong symbol. LIMIT finds the shift from
+  // the larger magnitude, whose bit length is that of the two magnitudes ORed, and SOFT rounds
+  // and clamps.
+  logic [D2_W-1:0]         mag_i;
+  logic [D2_W-1:0]         mag_q;
+  logic [D2_W-1:0]         mag_any;
+  logic [LIMIT_W:0]        mag_bits;
+  logic [LIMIT_W-1:0]      limit_shift;
+
+  always_comb begin
+    mag_i    = d2_i[D2_W-1] ? D2_W'(-d2_i) : D2_W'(d2_i);
+    mag_q    = d2_q[D2_W-1] ? D2_W'(-d2_q) : D2_W'(d2_q);
+    mag_any  = mag_i | mag_q;
+    mag_bits = '0;
+    for (int unsigned bit_index = 0; bit_index < D2_W; bit_index++) begin
+      if (mag_any[bit_index]) begin
+        mag_bits = (LIMIT_W + 1)'(bit_index + 1);
+      end
+    end
+  end
+
+  function automatic logic signed [SOFT_W-1:0] soft_limit(logic signed [D2_W-1:0] value,
+                                                          logic [LIMIT_W-1:0] shift);
+    logic signed [D2_W:0] rounded;
+    rounded = {value[D2_W-1], value};
+    if (shift != '0) begin
+      rounded = ((rounded >>> (shift - LIMIT_W'(1))) + (D2_W + 1)'(1)) >>> 1;
+    end
+    if (rounded > (D2_W + 1)'(SOFT_HIGH)) begin
+      return SOFT_W'(SOFT_HIGH);
+    end
+    if (rounded < (D2_W + 1)'(SOFT_LOW)) begin
+      return SOFT_W'(SOFT_LOW);
+    end
+    return SOFT_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (state == ST_LIMIT) begin
+      limit_shift <= (mag_bits > (LIMIT_W + 1)'(SOFT_BITS)) ?
+                     LIMIT_W'(mag_bits - (LIMIT_W + 1)'(SOFT_BITS)) : '0;
+    end
+    if (state == ST_SOFT) begin
+      soft_i <= soft_limit(d2_i, limit_shift);
+      soft_q <= soft_limit(d2_q, limit_shift);
     end
   end
 
   // CONTEXT STORE
   always_comb begin
     ctx_wr_en   = 1'b0;
-    ctx_wr_data = {zavg_i, zavg_q, y_i, y_q, present};
+    ctx_wr_data = '{zavg_i, zavg_q, y_i, y_q, present, track, held};
     if (accept_marker) begin
       ctx_wr_en   = 1'b1;
       ctx_wr_data = '0;
