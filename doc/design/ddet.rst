@@ -27,7 +27,7 @@ Sequence
 step        cycles  work
 ==========  ======  ==============================================
 fetch       3       take the symbol from the input queue
-read        2       channel context, output registered
+read        2       channel context, output registered; Z zeroed after a burst, held exponent chosen
 z product   7       four products of x+ and conj(x-), the low halves of z summed
 z sum       1       high halves of z with the registered carry
 average     3       Z difference, then the sum in two halves; cleared on a rise of ``present`` in acquisition
@@ -37,28 +37,50 @@ rotation    17      P1 = rot(phi)
 rotation    17      P2 = rot(-2 phi)
 filter      7       y = x+ + x-·P1
 detection   8       d = y·conj(y_prev), the sum in two halves
-scale       2       shift by the level exponent less one, then round and saturate to 12 bits
-residual    7       d1·P2, round, clamp to ±63
+scale       2       shift by the held exponent less one, then round and saturate to 12 bits
+residual    7       d2 = R(d1·P2, 14), 13 bits
+limit       1       shift k from the bit length of the larger rail magnitude
+soft        1       both rails rounded by k and clamped to ±63
 emit        1       context write back, output push
 ==========  ======  ==============================================
 
-A symbol takes about 95 cycles. At the full rate budget the average load is
+A symbol takes 97 cycles. At the full rate budget the average load is
 0.375 symbols per input sample, or about 36 of every 100 cycles.
 
 Context store
 -------------
 
-One word of 121 bits per channel holds Z (two rails of 40 bits), the previous
-filter output y (two rails of 20 bits) and the previous symbol's ``present``.
-An APPLY marker writes the word to zero and leaves at once. The detector reads
-no configuration.
+One word of 127 bits per channel holds Z (two rails of 40 bits), the previous
+filter output y (two rails of 20 bits), the previous symbol's ``present`` and
+mode, and the held exponent H (5 bits). An APPLY marker writes the word to
+zero and leaves at once. The detector reads no configuration.
+
+Burst boundaries
+----------------
+
+The detector sees a burst only through the loop mode of each symbol, which
+timing recovery takes from the framer's burst state F symbols earlier. The
+context read applies both rules of the specification before any arithmetic:
+
+* A symbol in acquisition whose predecessor was in tracking (the burst state
+  fell) loads Z as zero, whatever its ``present``. This keeps the Doppler
+  estimate of a strong burst from reaching a weak one that follows it
+  closely, while ``present`` stays high between them.
+* A symbol in acquisition loads its own level exponent as H, and a symbol in
+  tracking keeps the H of the context. H is therefore the exponent of the
+  last acquisition symbol before tracking began, F − 1 symbols after the sync
+  word, and stays for the burst. Soft values keep the fading amplitude.
+
+The soft limiter then shifts both rails by the same k, so that a strong symbol
+keeps its angle where a clamp of each rail alone would move it towards a
+diagonal.
 
 Queues
 ------
 
 The input queue holds NUM_CH symbols. In the worst case every channel's symbol
 arrives within one sweep (channels restarted on one sample). Draining 48 of
-them takes 48 × 95 = 4,560 cycles, about 46 samples at S = 100, while the next
+them takes 48 × 97 = 4,656 cycles, about 47 samples at S = 100, while the next
 symbol of any one channel comes at least 3 of its 4-sps samples later, which
 is 48 input samples at 9,600 sym/s. At S_min with fewer channels the ratio is
 the same or better, because S_min grows with the rate units in use. A channel
@@ -67,6 +89,6 @@ recovery is never held up by the detector for longer than the drain.
 
 The output queue holds 4 items and a symbol is taken only when it has a free
 slot. The unit's share of the D_APPLY latency is the queue drain, at most
-4,560 cycles at S = 100, which is 46 samples of the 128. The detector is the
+4,656 cycles at S = 100, which is 47 samples of the 128. The detector is the
 slowest stage in the aligned case, so the units around it overlap with its
 drain rather than add to it.
