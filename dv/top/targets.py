@@ -224,6 +224,16 @@ def describe(result, delivered):
                 result.errors, result.bits, result.ber_with_missed))
 
 
+def causes_line(folders):
+    counts = [0] * len(CAUSE_NAMES)
+    for folder in folders:
+        for ch in folder.channels:
+            for cause in folder.causes(ch):
+                counts[cause] += 1
+    return "end causes of the design's bursts: " + ", ".join(
+        "%d %s" % (count, name) for count, name in zip(counts, CAUSE_NAMES))
+
+
 def report(lines, met):
     for line in lines:
         print(line)
@@ -255,6 +265,7 @@ def target_ber(folders, short):
                      "%d bits sent" % (total.ber, BER_TARGET, total.ber_with_missed,
                                        total.bits + total.missed_bits))
         met = total.bits + total.missed_bits >= 20000 and total.ber <= BER_TARGET
+    lines.append(causes_line(folders))
     return report(lines, equal and met)
 
 
@@ -268,6 +279,7 @@ def target_detect(folders):
     rate = total.detected / total.bursts if total.bursts else 0.0
     lines.append("preamble detection %.4f (%d of %d, target %.2f)"
                  % (rate, total.detected, total.bursts, DETECT_TARGET))
+    lines.append(causes_line(folders))
     equal = all(folder.equal for folder in folders)
     return report(lines, equal and total.bursts >= 300 and rate >= DETECT_TARGET)
 
