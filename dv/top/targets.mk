@@ -55,7 +55,8 @@ $(foreach t,$(TARGET_NAMES),$(eval $(call target_rules,$(t))))
 
 targets:
 	@$(MAKE) -k --no-print-directory $(addprefix target-,$(TARGET_NAMES)); status=$$?; \
-	  grep -h '^TARGET' $(addprefix $(TARGET_DIR)/,$(addsuffix .txt,$(TARGET_NAMES))) /dev/null; \
+	  for name in $(TARGET_NAMES); do printf 'target-%s: ' $$name; \
+	    grep -h '^TARGET' $(TARGET_DIR)/$$name.txt 2>/dev/null || echo "no result"; done; \
 	  exit $$status
 
 # $(1) case, $(2) build
