@@ -7,11 +7,10 @@ REVIEW_CI_large   := constant_run weak_after_strong weak_after_strong_close slow
                      lost_burst adjacent_2400 adjacent_4800 adjacent_9600 adjacent_mixed \
                      doppler_2400 doppler_4800 doppler_9600
 REVIEW_CI_small   := weak_after_strong level_m40 level_m3 post_window fade_preamble no_postamble \
-                     lost_burst doppler_9600
+                     lost_burst doppler_2400 doppler_4800 doppler_9600 constant_run adjacent_2400 \
+                     adjacent_4800 adjacent_9600 adjacent_mixed
 REVIEW_LONG_large :=
-REVIEW_LONG_small := constant_run weak_after_strong_close slow_sink level_m30 level_m20 level_m10 \
-                     full_bursts adjacent_2400 adjacent_4800 adjacent_9600 adjacent_mixed \
-                     doppler_2400 doppler_4800
+REVIEW_LONG_small := weak_after_strong_close slow_sink level_m30 level_m20 level_m10 full_bursts
 
 .PHONY: top-review-long
 
