@@ -13,13 +13,15 @@ TARGET_CASES_fade        := fade
 TARGET_NAMES             := ber fixed detect false-alarm fade
 
 # CI versions: case, target and builds
-TARGET_SHORT        := ber_short noise_short fade_short
-short_target_ber_short   := ber
-short_target_noise_short := false-alarm
-short_target_fade_short  := fade
-short_builds_ber_short   := small
-short_builds_noise_short := small
-short_builds_fade_short  := large small
+TARGET_SHORT                  := ber_short noise_short fade_short level_drop_short
+short_target_ber_short        := ber
+short_target_noise_short      := false-alarm
+short_target_fade_short       := fade
+short_target_level_drop_short := ber
+short_builds_ber_short        := small
+short_builds_noise_short      := small
+short_builds_fade_short       := large small
+short_builds_level_drop_short := small
 
 .PHONY: targets $(addprefix target-,$(TARGET_NAMES))
 

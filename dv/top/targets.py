@@ -119,6 +119,16 @@ def fade_train(rng, lags, centres):
     return train
 
 
+def level_drop_train(rng, depth_db, rounds, centres):
+    """Bursts at high SNR without fading whose level falls by depth_db from the last block
+    on, through the postamble."""
+    train = Train(rng, 20.0, centres)
+    start = PAYLOAD_START + (BLOCKS - 1) * ROWS * COLS
+    for _ in range(rounds):
+        train.add(False, {ch: [DeepFade(start, 200, depth_db)] for ch in train.sets})
+    return train
+
+
 def float_bursts(train, ch):
     """The floating-point receiver on the same input samples, from the restart sample."""
     samples = train.samples[1:]
@@ -143,6 +153,8 @@ CASES.update({
     "noise_short": (lambda rng: noise_train(rng, 4000, ONE_CENTRE), ("large", "small"), False),
     "fade_short": (lambda rng: fade_train(rng, [RECOVERY_SYMBOLS] * 2, ONE_CENTRE),
                    ("large", "small"), False),
+    "level_drop_short": (lambda rng: level_drop_train(rng, 8.0, 2, ONE_CENTRE),
+                         ("large", "small"), True),
 })
 
 
@@ -259,7 +271,10 @@ def target_ber(folders, short):
             for folder in folders for ch in folder.channels)
         lines.append("float receiver: %s; its decoded bits %s the design's" % (
             describe(*folders[0].score(floating=True)), "equal" if same else "DIFFER FROM"))
-        met = same and total.errors == 0 and total.detected == total.bursts == delivered
+        normal = all(cause == NORMAL for folder in folders for ch in folder.channels
+                     for cause in folder.causes(ch))
+        met = (same and normal and total.errors == 0
+               and total.detected == total.bursts == delivered)
     else:
         lines.append("BER %.2e over detected bursts (target %.0e), %.2e with missed bursts, "
                      "%d bits sent" % (total.ber, BER_TARGET, total.ber_with_missed,
