@@ -393,15 +393,17 @@ For symbol j with points x− and x+, ``present``, level exponent e and mode:
 5. Pseudo-matched filter translated to the Doppler frequency:
    y = x+ + R(x−·P1, 14) (complex product, 20 bits signed a rail).
 6. Differential detection: d = y_j·conj(y_(j−1)), y_(−1) = 0 (41 bits).
-7. Normalization by the held exponent H (5 bits): a symbol in acquisition
-   mode first sets H = e, and a symbol in tracking mode leaves H as it is.
-   With sh = max(H − 1, 0), d1 = sat(R(d, sh), 12) per rail. H is 0 after a
+7. Normalization by the slow level L, an average of the level exponent
+   (13 bits unsigned with 8 fractional bits). A symbol in acquisition mode
+   first sets L = 256·e, and a symbol in tracking mode first updates
+   ``L += (256·e − L) >>> 5``. With E = (L + 128) >> 8 and
+   sh = max(E − 1, 0), d1 = sat(R(d, sh), 12) per rail. L is 0 after a
    restart, and symbols 0 to F − 1 are in acquisition mode, so that value is
-   never used. Within a burst, H is the exponent of the symbol F − 1 after
-   the one that completed the sync word, held to the end of the burst. The
-   soft values therefore keep the amplitude of the fading, which the
-   correlation metric of the decoder needs, while a nominal symbol in
-   acquisition mode has a magnitude between 18 and 36.
+   never used. In acquisition mode E = e, and a nominal symbol has a
+   magnitude between 18 and 36. In tracking mode L follows the shadowing of
+   a burst (32-symbol time constant) but not the faster Rician fading, so a
+   faded symbol reaches the decoder with less weight than a strong one, as
+   the correlation metric of the decoder needs.
 8. Residual Doppler removal: d2 = R(d1·P2, 14) (complex product, 13 bits
    signed a rail).
 9. Soft output: with m = max(|Re d2|, |Im d2|) and k = max(bitlen(m) − 6, 0),
