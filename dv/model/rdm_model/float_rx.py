@@ -12,6 +12,7 @@ COEF_FRAC = 17
 RAD_K = 4
 TW_K = 5
 DOP_K = 6
+LEVEL_K = 5
 VOTE_SHIFT = 3
 F_DELAY = 4
 HISTORY = 32
@@ -192,7 +193,7 @@ class Receiver:
 
         # detector state
         z_avg = 0j
-        held_level = 0
+        slow_level = 0.0
         y_prev = 0j
         det_prev_present = False
 
@@ -242,7 +243,9 @@ class Receiver:
             if self.level is not None:
                 sym_level = int(np.floor(np.log2(self.level)))
             if not mode_track:
-                held_level = sym_level
+                slow_level = sym_level
+            else:
+                slow_level += (sym_level - slow_level) / 2 ** LEVEL_K
             self.trace.x_minus.append(x_minus)
             self.trace.x_plus.append(x_plus)
             self.trace.pos.append(pos)
@@ -299,7 +302,7 @@ class Receiver:
             y = x_plus + x_minus * np.exp(1j * phi)
             d = y * np.conj(y_prev)
             y_prev = y
-            d1 = d / 2.0 ** max(held_level - 1, 0)
+            d1 = d / 2.0 ** max(np.floor(slow_level + 0.5) - 1, 0)
             soft = d1 * np.exp(-2j * phi)
             self.trace.phi.append(phi)
             self.trace.soft.append(soft)

@@ -63,12 +63,17 @@ def test_average_holds_and_restarts():
     assert detector.z_re == before + ((1000000 - before) >> ddet.DOP_K)
 
 
-def test_tracking_keeps_the_exponent_of_the_last_acquisition_symbol():
+def test_tracking_follows_the_level_slowly():
     detector = ddet.Detector()
     outputs = []
-    for j, (level, track) in enumerate([(27, 0), (27, 0), (28, 0), (24, 1), (31, 1), (26, 0)]):
+    levels = [(27, 0), (27, 0), (28, 0), (24, 1), (31, 1), (26, 0)]
+    expected_level = []
+    for j, (level, track) in enumerate(levels):
         outputs.append(detector.step(symbol(j, (20000, 0), (20000, 0), level=level, track=track)))
-        assert detector.held == (level if not track else 28)
+        expected_level.append(level << 8 if not track
+                              else expected_level[-1] + (((level << 8) - expected_level[-1]) >> 5))
+        assert detector.level == expected_level[-1]
+    assert expected_level[3:5] == [7136, 7161]
 
     # with constant points only the exponent changes d1
     p1, p2 = phasor(0), phasor(0)
@@ -80,6 +85,20 @@ def test_tracking_keeps_the_exponent_of_the_last_acquisition_symbol():
 
     assert [out.d2 for out in outputs[2:]] == [expected(28)] * 3 + [expected(26)]
     assert expected(28) != expected(26)
+
+
+def test_slow_level_rounds_to_the_nearest_exponent():
+    detector = ddet.Detector()
+    detector.step(symbol(0, (20000, 0), (20000, 0), level=20, track=0))
+    steps = 0
+    while detector.level < (20 << 8) + 128:
+        detector.step(symbol(1 + steps, (20000, 0), (20000, 0), level=24, track=1))
+        steps += 1
+    assert steps == 5             # the update adds 32, 31, 30, 29 and 28
+    first = detector.step(symbol(99, (20000, 0), (20000, 0), level=24, track=1))
+    reference = ddet.Detector()
+    reference.step(symbol(0, (20000, 0), (20000, 0), level=21, track=0))
+    assert first.d2 == reference.step(symbol(1, (20000, 0), (20000, 0), level=21, track=0)).d2
 
 
 def test_strong_symbol_keeps_its_angle():

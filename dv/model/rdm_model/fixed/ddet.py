@@ -2,6 +2,8 @@ from .arith import check, cmul, phasor, rnd, sat, sym, vector_angle
 
 DOP_K = 6
 NORM_C = 1
+LEVEL_FRAC = 8
+LEVEL_K = 5
 DET_PRE_W = 12
 D2_W = 13
 SOFT_BITS = 6
@@ -30,7 +32,7 @@ class Detector:
         self.y_prev = (0, 0)
         self.prev_present = 0
         self.prev_track = 0
-        self.held = 0
+        self.level = 0                  # level exponent average, 8 fractional bits
 
     def step(self, symbol):
         (mr, mi), (pr, pi) = symbol.minus, symbol.plus
@@ -64,8 +66,11 @@ class Detector:
         check(d_im, 41, "d")
         self.y_prev = y
         if not symbol.track:
-            self.held = symbol.level
-        norm = max(self.held - NORM_C, 0)
+            self.level = symbol.level << LEVEL_FRAC
+        else:
+            self.level += ((symbol.level << LEVEL_FRAC) - self.level) >> LEVEL_K
+        exponent = (self.level + (1 << (LEVEL_FRAC - 1))) >> LEVEL_FRAC
+        norm = max(exponent - NORM_C, 0)
         d1 = (sat(rnd(d_re, norm), DET_PRE_W), sat(rnd(d_im, norm), DET_PRE_W))
 
         # residual Doppler removal
