@@ -104,17 +104,25 @@ The targets, as the requirements state them:
 We measure them as follows.
 
 * BER. At least 20,000 payload bits in bursts of 4 blocks, at 9,600 sym/s
-  under the conditions above. A burst that is not detected counts every one
-  of its bits as an error, and so do bits missing from a burst that ended
-  early.
+  under the conditions above, counted over the bursts that were detected. A
+  wrong bit counts as an error, and so does a bit missing from a detected
+  burst that ended early. A missed burst is scored by the detection target
+  and is not counted again as bit errors, because the two targets would then
+  measure the same loss twice. The BER with the bits of missed bursts
+  counted as errors is given beside it.
+* Detection. Sent and delivered bursts of a channel are taken in time order,
+  and a delivered burst belongs to the earliest sent burst after the last
+  match with which at least 3/4 of the bits they both carry agree. The
+  output does not show the symbol at which a burst opened, but a burst opened
+  at the wrong symbol decodes to about half of its bits wrong, so the match
+  also checks the opening. A delivered burst without payload bits matches
+  nothing. The detection rate is the fraction of sent bursts with a match,
+  over at least 300 bursts, so that 99% means no more than 3 misses.
 * Fixed against float. Both receivers run on the same input samples at
-  9, 10, 11, 12 and 13 dB. The Eb/N0 at a BER of 1e-3 is interpolated on
+  11, 12, 13 and 14 dB. The Eb/N0 at a BER of 1e-3 is interpolated on
   log10(BER) against dB for each, and the fixed-point value may be at most
   0.3 dB higher. At high SNR the two are also compared symbol by symbol, as
   the specification states in its section on the fixed-point bound.
-* Preamble detection. The fraction of sent bursts for which the framer opens
-  a burst within 12 symbols after the sent sync word ends, over at least 300
-  bursts under the conditions above, so that 99% means no more than 3 misses.
 * False alarms. Bursts opened on noise alone, at the noise power of the
   11 dB point and with the same set, divided by the number of symbols the
   timing recovery emits. At least 100,000 symbols are run.
@@ -124,54 +132,146 @@ We measure them as follows.
   without error. Blocks that overlap the fade or those 20 symbols are not
   scored, because a block is decoded as one codeword.
 
-Floating-point results
-----------------------
+The scoring is ``score(sent, delivered)`` of ``rdm_model.ber``, which takes
+the payload bits of each sent and each delivered burst of a channel in time
+order. The same module runs both receivers on one set of input samples::
 
-The table below was run with a Doppler average of 16 symbols. With the
-average of 64 symbols that the specification now states, the same command
-gave at 9,600 sym/s and 11 dB: 72 errors in 20,160 bits (3.6e-3) on seed 1
-and 108 in 20,160 (5.4e-3) on seed 2 under fading, and 0 in 20,160 in AWGN,
-with every burst detected.
+   PYTHONPATH=dv/model python3 -m rdm_model.ber --fading --receiver both \
+       --seed S --bits B --ebn0 11 12 13 14
 
-These were run with ``python3 -m rdm_model.ber`` (carrier offset Rs/16) and
-the model's own tests. Missed bursts are included in the errors.
+The seed S sets the sync word, the postamble and the stimulus, and B is the
+least number of payload bits per point. ``--histogram`` adds the soft-value
+histogram, and ``--true-offset``, ``--true-timing`` and ``--true-level``
+replace an estimate of the floating-point receiver by the truth. Every figure
+below was measured with this command at 9,600 sym/s, 11 dB and a carrier
+offset of Rs/16 under fading unless the text says otherwise. A "10-seed" figure
+is the sum over seeds 1 to 10 at B = 20,000 (20 bursts of 1,008 bits each).
 
-==========================================  ========  ========  ========  ==========
-condition                                   bits      errors    BER       detected
-==========================================  ========  ========  ========  ==========
-AWGN, 11 dB, 2,400 sym/s, seed 1            20,160    0         0         20 of 20
-AWGN, 11 dB, 4,800 sym/s, seed 1            20,160    0         0         20 of 20
-AWGN, 11 dB, 9,600 sym/s, seed 1            20,160    0         0         20 of 20
-fading, 11 dB, 2,400 sym/s, seed 1          20,160    146       7.2e-3    20 of 20
-fading, 11 dB, 4,800 sym/s, seed 1          20,160    148       7.3e-3    20 of 20
-fading, 11 dB, 9,600 sym/s, seed 1          20,160    161       8.0e-3    20 of 20
-fading, 11 dB, 9,600 sym/s, seed 2          20,160    141       7.0e-3    20 of 20
-fading, 11 dB, 9,600 sym/s, seed 3          302,400   5,663     1.9e-2    298 of 300
-==========================================  ========  ========  ========  ==========
+Where the loss is
+-----------------
 
-On noise alone at the 11 dB noise power, no burst was opened in 99,999
-symbols at 9,600 sym/s or in 99,998 symbols at 2,400 sym/s, so the false
-alarm rate is below 1e-5 per symbol. The fade recovery case passes in the
-model's tests at 9,600 sym/s.
+To find where the floating-point receiver loses, we replaced one estimate at
+a time by the truth on the same ten seeds:
 
-The floating-point receiver does not meet the BER target under these
-conditions, and preamble detection (298 of 300) is only just above 99%. We
-also ran the 9,600 sym/s case (two seeds, 20,160 bits in all) with parts of
-the channel changed:
+* true carrier offset: phi is π·f_o/Rs on every symbol, in place of the angle
+  of the Doppler average Z.
+* true symbol timing: inside each burst, and 4 symbols either side of it,
+  the next symbol centre is the true one nearest to the loop's choice, so
+  the loop only decides between bursts.
+* true level: the normalization uses the exponent of the nominal level P0
+  on every symbol, so the soft values keep the amplitude of the fading.
 
-==============================================  ========
-change                                          BER
-==============================================  ========
-none                                            1.1e-2
-shadowing off (K = 10 dB and 416 Hz alone)      0
-shadowing standard deviation 1 dB               1.7e-3
-true carrier offset in place of the estimate    7.8e-3
-==============================================  ========
+The first column was measured with the normalization that the specification
+had then, the level exponent of each symbol from the radiometer, whose time
+constant is 4 symbols. The second was measured with the slow level of the
+current specification (see below), with the same command.
 
-The shadowing carries the loss. A dip lowers the SNR for hundreds of symbols,
-so whole blocks fall below the SNR at which the code works, while erasures
-stay rare (0.2% of payload symbols). The Doppler average adds to it. Its
-16-symbol time constant leaves a phase error on every symbol, and in AWGN at
-8 dB the BER was 1.6e-2 with the estimate and 1.2e-3 with the true offset.
-Because the shadowing values are our choice, the result depends on them as
-much as on the receiver.
+========================================  ======================  ======================
+floating-point receiver, 10 seeds         level of each symbol    slow level (current)
+========================================  ======================  ======================
+every estimate as specified               6.8e-3 (198 of 200)     5.0e-3 (198 of 200)
+true carrier offset                       5.2e-3 (199 of 200)     4.0e-3 (199 of 200)
+true symbol timing                        6.3e-3 (198 of 200)     4.9e-3 (198 of 200)
+true level                                4.1e-3 (197 of 200)     4.1e-3 (196 of 200)
+all three true                            3.1e-3 (197 of 200)     3.1e-3 (197 of 200)
+========================================  ======================  ======================
+
+Each entry is the BER over the detected bursts, with the bursts detected in
+parentheses. The level was the largest loss, then the carrier offset, and
+timing was the smallest. With all three true the BER is still far above
+1e-3, so the rest lies in the structure of the receiver (pseudo-matched
+filter and differential detection) under this channel, mostly in the
+shadowing dips. Note that the true level also sets the scale of the sync
+correlation, which changed which bursts were detected.
+
+Soft-symbol scaling
+-------------------
+
+The correlation metric of the decoder weights each symbol by its amplitude.
+A normalization by a level that follows the Rician fading (4 symbols) removes
+that weighting, and its power-of-two steps also weight symbols 2:1 at random
+in a steady signal. We compared these rules on the same ten seeds:
+
+====================================================  ==========  ==========
+normalization of d in tracking mode                   float BER   fixed BER
+====================================================  ==========  ==========
+level exponent of each symbol, clamp of each rail     6.8e-3      6.6e-3
+exponent held from the last acquisition symbol,       4.5e-3      5.5e-3
+clamp of each rail
+held exponent, shift limiter                          4.5e-3      5.0e-3
+slow average of the exponent, shift limiter           5.0e-3      5.3e-3
+(specified)
+====================================================  ==========  ==========
+
+The first three rows were measured on the models of their time and cannot be
+repeated from this tree. Ten seeds hold only a few dozen failed blocks, so
+differences of 10% are within the spread. The 600 bursts of the fixed against
+float measurement below give firmer figures:
+
+* At 11 dB the level of each symbol gave 6.9e-3 (float) and 7.1e-3 (fixed),
+  with 596 bursts detected, against 5.0e-3 and 5.2e-3 with the slow level.
+* The held exponent (with the shift limiter) reached a BER of 1e-3 at
+  12.67 dB in the floating-point receiver and at 13.07 dB in the bit-exact
+  one, 0.40 dB apart and outside the bound. In a shadowing dip of 8 dB the
+  held scale leaves soft values of 2 to 6 counts, and their rounding costs
+  the blocks that fail.
+
+The slow average (32-symbol time constant) follows the shadowing but not the
+Rician fading, which keeps the soft values in range, and it is the rule of
+the specification. It gives up about 0.1 dB of the floating-point result of
+the held exponent and gains 0.24 dB in the bit-exact receiver.
+
+The clamp of each rail turns a strong symbol towards a diagonal, while the
+shift limiter scales both rails alike. The table gives the soft rail
+magnitudes that reach the deinterleaver from tracking-mode symbols in the
+bit-exact receiver, on the same ten seeds, in percent:
+
+=====================  =====  =====  =====  =====  =====  =====  =====  =====  =====
+rail magnitude         0-7    8-15   16-23  24-31  32-39  40-47  48-55  56-62  63
+=====================  =====  =====  =====  =====  =====  =====  =====  =====  =====
+level of each symbol   27.0   26.5   28.4   13.4   4.0    0.6    0.0    0.0    0.0
+held exponent, clamp   32.3   23.7   16.6   10.1   6.0    3.7    2.3    1.4    4.0
+slow level, limiter    29.8   24.0   20.4   12.7   7.4    3.4    1.6    0.7    0.1
+=====================  =====  =====  =====  =====  =====  =====  =====  =====  =====
+
+A second change was tried on the floating-point receiver with the held
+exponent: a Doppler average of 128 symbols (``>>> 7``) in place of 64. It gave
+4.3e-3 against 4.5e-3 on the ten seeds, within the spread, and was not
+adopted.
+
+Fixed against float
+-------------------
+
+Both receivers ran on the same samples, seeds 1 to 6 with 100 bursts each
+(``--bits 100000``), so each point holds about 600,000 payload bits:
+
+==========  ==============  ==========  ==========  ===================  ===================
+Eb/N0 (dB)  detected        float BER   fixed BER   float, with missed   fixed, with missed
+==========  ==============  ==========  ==========  ===================  ===================
+11          595 of 600      4.96e-3     5.21e-3     1.33e-2              1.35e-2
+12          596 of 600      2.21e-3     2.27e-3     8.9e-3               8.9e-3
+13          596 of 600      8.1e-4      8.4e-4      7.5e-3               7.5e-3
+14          595 of 600      5.0e-4      4.7e-4      8.8e-3               8.8e-3
+==========  ==============  ==========  ==========  ===================  ===================
+
+Both receivers detected the same number of bursts at every point. The BER of
+1e-3 is reached at 12.79 dB by the floating-point receiver and at 12.83 dB by
+the bit-exact one, so the fixed-point loss is 0.04 dB against the bound of
+0.3 dB. The number of missed bursts does not fall with Eb/N0, and with them
+counted as errors the BER stays near 1e-2.
+
+Status against the targets
+--------------------------
+
+* BER. Not met. With the receiver as specified the BER at 11 dB is 5.0e-3
+  in the floating-point receiver and 5.2e-3 in the bit-exact one, and
+  1e-3 is reached about 1.8 dB higher.
+* Fixed against float. Met in the models (0.04 dB). The design is measured
+  by the top-level harness.
+* Preamble detection. 595 of 600 bursts at 11 dB (99.2%).
+* False alarms. No burst opened in 99,999 symbols of noise at the 11 dB
+  noise power, in the floating-point receiver (``--noise-only 100000``).
+* AWGN. Seed 1 at 11 dB gave no error in 20,160 bits in either receiver,
+  and at 8 dB 27 errors (float) and 37 (fixed).
+* Fade recovery. The floating-point receiver passes the model's test of it
+  at 9,600 sym/s.

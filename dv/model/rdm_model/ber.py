@@ -14,7 +14,7 @@ from .fixed import channel_rx, shadow, vectors
 LEVEL_DBFS = -20.0
 GAP_SYMBOLS = 40
 MATCH_FRACTION = 0.75
-SOFT_BINS = (0, 8, 16, 24, 32, 40, 48, 56, 63, 64)
+SOFT_BINS = (0, 8, 16, 24, 32, 40, 48, 56, 63, float("inf"))
 BANKS = vectors.coefficient_banks()
 
 
@@ -157,7 +157,7 @@ def payload_bits(words):
 
 
 def soft_histogram(rails):
-    """Fraction of soft rail magnitudes in SOFT_BINS (the last bin is 63, saturation)."""
+    """Fraction of soft rail magnitudes in SOFT_BINS (the last bin, 63 and above, is full scale)."""
     counts, _ = np.histogram(np.abs(np.asarray(rails, dtype=float)), bins=SOFT_BINS)
     return counts / max(len(rails), 1)
 
