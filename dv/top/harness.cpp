@@ -30,6 +30,7 @@ struct Access {
   uint32_t addr;
   uint32_t data;
   int expect_error;  // -1 don't care
+  bool compare;      // a read kind L is only logged
 };
 
 struct Options {
@@ -41,6 +42,7 @@ struct Options {
   uint64_t stall_every = 0;    // a long TREADY stall every N cycles, 0 for none
   uint64_t stall_length = 0;
   std::string dump;            // file for every received burst, empty for none
+  std::string log;             // file for every APB access and the irq pin, empty for none
   unsigned max_errors = 20;    // error lines printed
 };
 
@@ -72,6 +74,7 @@ std::vector<Access> read_accesses(const std::string& path) {
     int64_t data = 0;
     fields >> access.before_sample >> kind >> addr >> data;
     access.write = (kind == "W");
+    access.compare = (kind == "R");
     access.addr = static_cast<uint32_t>(addr);
     access.data = static_cast<uint32_t>(data);
     access.expect_error = -1;
@@ -158,6 +161,7 @@ class Bench {
     }
     read_data = top_->prdata;
     error = top_->pslverr;
+    access_irq_ = top_->irq;
     tick();
     top_->psel = 0;
     top_->penable = 0;
@@ -178,6 +182,7 @@ class Bench {
   std::map<unsigned, std::vector<uint64_t>>& received_at() { return received_at_; }
   unsigned protocol_errors() const { return protocol_errors_; }
   bool irq() const { return top_->irq; }
+  bool access_irq() const { return access_irq_; }
 
  private:
   void drive_ready() {
@@ -247,6 +252,7 @@ class Bench {
   uint32_t held_data_ = 0;
   uint32_t held_user_ = 0;
   unsigned protocol_errors_ = 0;
+  bool access_irq_ = false;   // irq in the cycle PREADY was high
 };
 
 Options parse(int argc, char** argv) {
@@ -265,6 +271,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("+stall_every=")) options.stall_every = std::atoll(v);
     if (const char* v = value("+stall_length=")) options.stall_length = std::atoll(v);
     if (const char* v = value("+dump=")) options.dump = v;
+    if (const char* v = value("+log=")) options.log = v;
     if (const char* v = value("+max_errors=")) options.max_errors = std::atoi(v);
   }
   return options;
@@ -292,6 +299,9 @@ int main(int argc, char** argv) {
   Bench bench(options, context.get());
   bench.reset(16);
 
+  std::ofstream log;
+  if (!options.log.empty()) log.open(options.log);
+
   unsigned errors = 0;
   size_t next_access = 0;
   uint64_t next_sample_cycle = 0;
@@ -301,13 +311,16 @@ int main(int argc, char** argv) {
       uint32_t data = 0;
       bool error = false;
       if (!bench.apb(access, data, error)) return 1;
+      if (log.is_open())
+        log << access.before_sample << " " << (access.write ? 'W' : access.compare ? 'R' : 'L') << " " << access.addr << " "
+            << (access.write ? access.data : data) << " " << error << " " << bench.access_irq() << "\n";
       if (access.expect_error >= 0 && static_cast<int>(error) != access.expect_error) {
         if (errors++ < options.max_errors) std::printf("ERROR: APB %c 0x%04x before sample %llu: PSLVERR %d, expected %d\n",
                                        access.write ? 'W' : 'R', access.addr,
                                        static_cast<unsigned long long>(access.before_sample), error,
                                        access.expect_error);
       }
-      if (!access.write && !error && data != access.data) {
+      if (!access.write && access.compare && !error && data != access.data) {
         if (errors++ < options.max_errors) std::printf("ERROR: APB read 0x%04x before sample %llu gave 0x%08x, expected 0x%08x\n",
                                        access.addr, static_cast<unsigned long long>(access.before_sample), data,
                                        access.data);
