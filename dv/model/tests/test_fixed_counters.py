@@ -1,5 +1,7 @@
 import pytest
 
+from rdm_model.fixed import counters
+
 from rdm_model.fixed.channel_rx import Result
 from rdm_model.fixed.counters import (BURST_COUNT, DROP_COUNT, FADE_ONSETS, FALSE_ALARMS,
                                       Counters)
@@ -89,3 +91,15 @@ def test_a_run_that_ends_in_a_burst_is_refused_without_a_cut():
     result.open_at_end = True
     with pytest.raises(ValueError):
         Counters().add_channel(0, result)
+
+
+def test_stalled_sink_drops_at_open_and_at_a_word():
+    result = result_of([(100, 200, NORMAL), (300, 400, NORMAL), (500, 600, NORMAL),
+                        (700, 800, NORMAL)])
+    result.bursts = [[0] * 5, [0] * 16, [0] * 5, [0] * 5]
+    assert counters.stalled_drops(result, 2, 1000) == {2, 3}
+    result.bursts = [[0] * 17, [0] * 17, [0] * 5, [0] * 5]
+    assert counters.stalled_drops(result, 3, 1000) == {1, 3}
+    assert counters.stalled_drops(result, 3, 650) == {1}
+    with pytest.raises(ValueError):
+        counters.stalled_drops(result, 3, 750)

@@ -86,3 +86,29 @@ class Counters:
 
     def channels(self):
         return sorted({ch for ch, _ in self.events if ch is not None})
+
+
+PAGE_WORDS = 16
+
+
+def stalled_drops(result, quota, release):
+    """Indices of the bursts that a sink stalled from reset until the release sample drops.
+
+    Every burst closed before the release stays in the pool, so the channel holds its pages.
+    An OPEN that would take the channel past its quota drops the burst, and so does a word
+    that needs a page past it. A burst that opens before the release and closes after it has
+    no defined outcome. Bursts that open after the release find the pool drained.
+    """
+    held = 0
+    dropped = set()
+    for n, (first, last) in enumerate(zip(result.open_stamps, result.close_stamps)):
+        if first >= release:
+            continue
+        if last >= release:
+            raise ValueError("burst %d is open when the sink is released" % n)
+        pages = -(-len(result.bursts[n]) // PAGE_WORDS)
+        if held + 1 > quota or held + pages > quota:
+            dropped.add(n)
+        else:
+            held += pages
+    return dropped

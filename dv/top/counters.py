@@ -1,0 +1,613 @@
+import argparse
+import dataclasses
+import json
+import os
+import re
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+sys.path.insert(0, HERE)
+
+from rdm_model import tx  # noqa: E402
+from rdm_model.channel import DeepFade  # noqa: E402
+from rdm_model.fixed import shadow  # noqa: E402
+from rdm_model.fixed.counters import (BURST_COUNT, CHANNEL_COUNTERS, FADE_ONSETS,  # noqa: E402
+                                      FALSE_ALARMS, Counters, stalled_drops)
+from rdm_model.fixed.frm import LOST, NO_POSTAMBLE, NORMAL, TRUNCATED  # noqa: E402
+from rdm_model.fixed.vectors import SETTLE, Scenario, write_top  # noqa: E402
+from scenarios import (BANKS, ScenarioError, block_end_stamp, case_rng,  # noqa: E402
+                       expect_causes, freeze, frequency_plan, model_run, read_accesses, spacing,
+                       variant)
+
+HEADER = os.path.join(HERE, "..", "..", "include", "rdm_regs.h")
+BUILD_PARAMS = {"large": (48, 96, 8192), "small": (8, 16, 2048)}   # NUM_CH, RATE_BUDGET, words
+PAGE_WORDS = 16
+STALLED = 1 << 40      # stall period longer than any run, so the one stall starts at cycle 0
+
+
+# REGISTER HEADER
+
+def read_header(path=HEADER):
+    """Every numeric #define of the software header, by name."""
+    values = {}
+    with open(path) as header:
+        for line in header:
+            match = re.match(r"#define\s+(RDM_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\s*(/\*.*)?$", line)
+            if match:
+                values[match.group(1)] = int(match.group(2), 0)
+    return values
+
+
+REG = read_header()
+
+
+def reg(name):
+    if "RDM_" + name not in REG:
+        raise SystemExit("include/rdm_regs.h defines no RDM_%s" % name)
+    return REG["RDM_" + name]
+
+
+def channel_reg(ch, name):
+    return reg("CH_BASE") + reg("CH_STRIDE") * ch + reg(name)
+
+
+IRQ_APPLY_DONE = reg("IRQ_APPLY_DONE")
+IRQ_COMMIT_REFUSED = reg("IRQ_COMMIT_REFUSED")
+IRQ_BURST_DROPPED = reg("IRQ_BURST_DROPPED")
+IRQ_INPUT_OVERRUN = reg("IRQ_INPUT_OVERRUN")
+IRQ_INTERNAL_OVERFLOW = reg("IRQ_INTERNAL_OVERFLOW")
+COUNTER_NAMES = {BURST_COUNT: "CH_BURST_COUNT", FALSE_ALARMS: "CH_FALSE_ALARMS",
+                 FADE_ONSETS: "CH_FADE_ONSETS"}
+
+
+def counter_address(key):
+    ch, register = key
+    if ch is None:
+        return register
+    return channel_reg(ch, COUNTER_NAMES[register])
+
+
+# HOST ACCESSES
+
+class Plan:
+    """Host accesses of a case, and the rules that the check applies to the harness log.
+
+    Reads of kind R are compared by the harness. Reads of kind L are only logged, and rules
+    name them by their index in the plan.
+    """
+
+    def __init__(self, build):
+        self.build = build
+        self.accesses = []     # [sample, kind, addr, data, pslverr or None]
+        self.rules = []
+
+    def write(self, sample, addr, data, error=0):
+        self.accesses.append([sample, "W", addr, data & 0xFFFFFFFF, error])
+
+    def read(self, sample, addr, value, error=0):
+        self.accesses.append([sample, "R", addr, value & 0xFFFFFFFF, error])
+        return len(self.accesses) - 1
+
+    def status(self, sample, value, pin=None):
+        """A read of IRQ_STATUS; the check compares irq with it and IRQ_ENABLE at every such
+        read, and pin also states the level that the case was built for."""
+        index = self.read(sample, reg("IRQ_STATUS"), value)
+        if pin is not None:
+            self.rule("pin", read=index, value=pin)
+
+    def log(self, sample, addr):
+        self.accesses.append([sample, "L", addr, 0, 0])
+        return len(self.accesses) - 1
+
+    def rule(self, kind, **fields):
+        self.rules.append(dict(kind=kind, **fields))
+
+    def quiet_reads(self, sample):
+        """Two reads of ID first, so that no sample is newer than a few cycles at the counters."""
+        for _ in range(2):
+            self.read(sample, reg("ID"), reg("ID_VALUE"))
+
+    def counters(self, sample, model, keys):
+        for key in keys:
+            self.read(sample, counter_address(key), model.value(key, sample))
+
+    def clear(self, sample, model, key, data):
+        self.write(sample, counter_address(key), data)
+        model.clear(key, sample)
+        self.read(sample, counter_address(key), 0)
+
+
+def counter_keys(channels):
+    return [(ch, register) for ch in channels for register in CHANNEL_COUNTERS] + \
+        [(None, reg("DROP_COUNT")), (None, reg("OVERRUN_COUNT"))]
+
+
+def save(directory, plan, base=(), spacing_cycles=None, options=""):
+    """apb.txt in sample order with the case's own accesses after the model's at one sample,
+    and plan.json with the same order for the check."""
+    merged = [[s, k, a, d, e] for s, k, a, d, e in base] + plan.accesses
+    order = sorted(range(len(merged)), key=lambda n: merged[n][0])
+    index = {old: new for new, old in enumerate(order)}
+    accesses = [merged[n] for n in order]
+    shift = len(base)
+    rules = []
+    for rule in plan.rules:
+        moved = dict(rule)
+        for field in ("reads", "read"):
+            if field in moved:
+                value = moved[field]
+                moved[field] = ([index[shift + n] for n in value] if isinstance(value, list)
+                                else index[shift + value])
+        rules.append(moved)
+    with open(os.path.join(directory, "apb.txt"), "w") as out:
+        out.write("# sample W addr data [pslverr], sample R addr expected [pslverr], "
+                  "or sample L addr 0 (logged only)\n")
+        for sample, kind, addr, data, error in accesses:
+            fields = [sample, kind, addr, data] + ([] if error is None else [error])
+            out.write(" ".join(str(f) for f in fields) + "\n")
+    with open(os.path.join(directory, "plan.json"), "w") as out:
+        json.dump({"accesses": accesses, "rules": rules}, out)
+    with open(os.path.join(directory, "spacing_%s.txt" % plan.build), "w") as out:
+        out.write("%d\n" % spacing_cycles)
+    with open(os.path.join(directory, "options_%s.txt" % plan.build), "w") as out:
+        out.write(options + "\n")
+
+
+def model_accesses(directory, keep_counters=False):
+    """The model's accesses (coefficients, commands, closing reads) without its counter reads,
+    which the case replaces with counts that know about its clears and drops."""
+    accesses = read_accesses(os.path.join(directory, "apb.txt"))
+    if keep_counters:
+        return accesses
+    drop = set()
+    for ch in range(64):
+        for register in CHANNEL_COUNTERS:
+            drop.add(channel_reg(ch, COUNTER_NAMES[register]))
+    return [a for a in accesses if not (a[1] == "R" and a[2] in drop)]
+
+
+def quiet_points(model, first, last, settle=SETTLE, step=250):
+    points = []
+    for sample in range(first, last, step):
+        if model.quiet(sample, settle) and (not points or sample - points[-1] >= settle):
+            points.append(sample)
+    return points
+
+
+def write_expected(directory, ch, bursts):
+    with open(os.path.join(directory, "expected_%d.txt" % ch), "w") as out:
+        out.write("# tdata tuser tlast\n")
+        for n, burst in enumerate(bursts):
+            if n:
+                out.write("\n")
+            for data, user, last in burst:
+                out.write("%d %d %d\n" % (data, user, last))
+
+
+def silent_case(directory, count, channel=0):
+    """Zero samples and one expected channel with no burst."""
+    os.makedirs(directory, exist_ok=True)
+    with open(os.path.join(directory, "samples.txt"), "w") as out:
+        out.write("# I Q\n" + "0 0\n" * count)
+    write_expected(directory, channel, [])
+
+
+# RESET VALUES
+
+def reset_values(rng, build, directory):
+    """Every readable register right after reset, with the values software takes from the
+    header; channels at and above NUM_CH refuse the access."""
+    num_ch, budget, words = BUILD_PARAMS[build]
+    silent_case(directory, 400)
+    plan = Plan(build)
+    plan.read(0, reg("ID"), reg("ID_VALUE"))
+    build_value = ((num_ch << reg("BUILD_NUM_CH_SHIFT")) & reg("BUILD_NUM_CH_MASK")) | \
+        ((budget << reg("BUILD_RATE_SHIFT")) & reg("BUILD_RATE_MASK")) | \
+        (((words // PAGE_WORDS) << reg("BUILD_PAGES_SHIFT")) & reg("BUILD_PAGES_MASK"))
+    plan.read(0, reg("BUILD"), build_value)
+
+    globals_ = sorted(name[4:-6] for name in REG
+                      if name.endswith("_RESET") and not name.startswith("RDM_CH_"))
+    per_channel = sorted(name[4:-6] for name in REG
+                         if name.endswith("_RESET") and name.startswith("RDM_CH_"))
+    if len(globals_) < 9 or len(per_channel) < 8:
+        raise ScenarioError("the header lists %d global and %d channel reset values"
+                            % (len(globals_), len(per_channel)))
+    for name in globals_:
+        plan.read(0, reg(name), reg(name + "_RESET"))
+    for ch in range(num_ch):
+        for name in per_channel:
+            plan.read(0, channel_reg(ch, name), reg(name + "_RESET"))
+    for name in per_channel:
+        plan.read(0, channel_reg(num_ch, name), 0, error=1)
+
+    # the same after samples, with no channel enabled
+    plan.read(300, reg("SAMPLE_COUNT"), 300)
+    for name in globals_:
+        if name != "SAMPLE_COUNT":
+            plan.read(300, reg(name), reg(name + "_RESET"))
+    save(directory, plan, spacing_cycles=20)
+
+
+# INTERRUPT CAUSES WITHOUT TRAFFIC
+
+def irq_causes(rng, build, directory):
+    """APPLY_DONE and COMMIT_REFUSED set, masked, cleared and raised again."""
+    scenario = Scenario(rng)
+    home = scenario.channel_set(2, 9600, 20000.0, -20.0)
+    off = variant(home, enable=False)
+    scenario.command(2, 2000, "COMMIT", home)
+    scenario.command(2, 5000, "COMMIT", off)
+    scenario.command(2, 8000, "FLUSH", home)
+    scenario.last_sample = 5000
+    freeze(scenario)
+    results = write_top(directory, scenario, BANKS)
+    if len(results[2].injections) != 3 or results[2].refused:
+        raise ScenarioError("channel 2 did not take its three commands")
+    last = len(scenario.samples) - 1
+    plan = Plan(build)
+    status = reg("IRQ_STATUS")
+    enable = reg("IRQ_ENABLE")
+    command = reg("COMMAND")
+    refused_channel = 63
+
+    state = plan.status
+    state(0, 0, pin=0)
+    plan.write(0, enable, reg("IRQ_ALL"))
+    plan.read(0, enable, reg("IRQ_ALL"))
+    state(0, 0, pin=0)
+    plan.write(0, enable, 0)
+    plan.read(0, enable, 0)
+
+    # COMMIT_REFUSED: a channel beyond every build, then both bits on a real channel
+    plan.write(200, command, refused_channel | reg("COMMAND_COMMIT"), error=1)
+    state(200, IRQ_COMMIT_REFUSED, pin=0)
+    plan.write(200, enable, IRQ_COMMIT_REFUSED)
+    state(200, IRQ_COMMIT_REFUSED, pin=1)
+    plan.write(200, status, reg("IRQ_ALL") & ~IRQ_COMMIT_REFUSED)
+    state(200, IRQ_COMMIT_REFUSED, pin=1)
+    plan.write(200, status, IRQ_COMMIT_REFUSED)
+    state(200, 0, pin=0)
+    plan.write(400, command, 2 | reg("COMMAND_COMMIT") | reg("COMMAND_FLUSH"), error=1)
+    state(400, IRQ_COMMIT_REFUSED, pin=1)
+    plan.write(400, enable, 0)
+    state(400, IRQ_COMMIT_REFUSED, pin=0)
+    plan.write(400, status, IRQ_COMMIT_REFUSED)
+    state(400, 0, pin=0)
+
+    # APPLY_DONE: enable, disable and flush the same channel, with the cause masked in turn
+    plan.write(1000, enable, IRQ_APPLY_DONE)
+    state(1000, 0, pin=0)
+    state(4000, IRQ_APPLY_DONE, pin=1)
+    plan.write(4000, status, IRQ_APPLY_DONE)
+    state(4000, 0, pin=0)
+    plan.write(4500, enable, 0)
+    state(7000, IRQ_APPLY_DONE, pin=0)
+    plan.write(7000, enable, IRQ_APPLY_DONE | IRQ_BURST_DROPPED)
+    state(7000, IRQ_APPLY_DONE, pin=1)
+    plan.write(7000, status, reg("IRQ_ALL"))
+    state(7000, 0, pin=0)
+    state(last, IRQ_APPLY_DONE, pin=1)
+    for sample in (0, 1000, 7000, last):
+        plan.read(sample, reg("SAMPLE_COUNT"), sample)
+    save(directory, plan, model_accesses(directory), spacing(scenario, build))
+
+
+# COUNTS ACROSS TRAFFIC, APPLIES AND FLUSHES
+
+def traffic(rng, build, directory):
+    """Every end cause and fade onsets on two channels, an apply and a flush, read between
+    bursts and cleared in turn."""
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 4800])
+    a = scenario.channel_set(1, 9600, centres[0], -20.0, rows=4, cols=8, max_blocks=2,
+                             fade_limit=24)
+    b = scenario.channel_set(3, 4800, centres[1], -20.0, rows=4, cols=8, max_blocks=3)
+    scenario.command(1, 0, "COMMIT", a)
+    scenario.command(3, 0, "COMMIT", b)
+
+    end = scenario.burst(1, a, 1500, blocks=2)
+    end = scenario.burst(1, a, end + 2500, blocks=2, deep_fades=[DeepFade(75, 12, 30.0)])
+    wrong_post = variant(a, postamble=tx.random_word(rng, 16))
+    end = scenario.burst(1, wrong_post, end + 2500, blocks=2)
+    end = scenario.burst(1, a, end + 2500, blocks=2, deep_fades=[DeepFade(75, 60, 30.0)])
+    wider = variant(a, rows=8, cols=8)
+    scenario.command(1, end + 1500, "COMMIT", wider)
+    scenario.burst(1, wider, end + 4000, blocks=1)
+
+    end = scenario.burst(3, b, 3000, blocks=2)
+    end = scenario.burst(3, b, end + 4000, blocks=3)
+    scenario.burst(3, b, end + 4000, blocks=1)
+    freeze(scenario)
+    traced = model_run(scenario, 3, trace=True)
+    scenario.command(3, block_end_stamp(traced, 1, 1, 4, 8) + 2, "FLUSH", b)
+
+    results = write_top(directory, scenario, BANKS)
+    expect_causes(results, {1: [NORMAL, NORMAL, NO_POSTAMBLE, LOST, NORMAL],
+                            3: [NORMAL, TRUNCATED, NORMAL]})
+    onsets = results[1].onset_stamps
+    fades = [(results[1].open_stamps[n], results[1].close_stamps[n]) for n in (1, 3)]
+    if not all(any(first <= s <= last for s in onsets) for first, last in fades):
+        raise ScenarioError("a deep fade on channel 1 gave no fade onset")
+
+    model = Counters()
+    for ch, result in results.items():
+        model.add_channel(ch, result)
+    last = len(scenario.samples) - 1
+    points = quiet_points(model, 1000, last - SETTLE) + [last]
+    if len(points) < 5:
+        raise ScenarioError("only %d quiet points" % len(points))
+
+    plan = Plan(build)
+    keys = counter_keys([0, 1, 3])
+    # Each clear goes to the first point where its count is not zero; an all-ones write
+    # shows that no bit of the count can be loaded.
+    clears = [((1, BURST_COUNT), 0xFFFFFFFF), ((1, FADE_ONSETS), 0), ((3, BURST_COUNT), 0xA5A5A5A5),
+              ((1, FALSE_ALARMS), 0x00000001), ((1, BURST_COUNT), 0x80000000)]
+    for sample in points:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, keys)
+        plan.status(sample, IRQ_APPLY_DONE)
+        plan.read(sample, reg("SAMPLE_COUNT"), sample)
+        if sample == points[0]:
+            plan.clear(sample, model, (None, reg("DROP_COUNT")), 0xFFFFFFFF)
+            plan.clear(sample, model, (None, reg("OVERRUN_COUNT")), 0x12345678)
+        elif clears and sample != last and model.value(clears[0][0], sample):
+            key, data = clears.pop(0)
+            plan.clear(sample, model, key, data)
+            plan.counters(sample, model, keys)
+    if clears:
+        raise ScenarioError("%d clears found no count to clear" % len(clears))
+    save(directory, plan, model_accesses(directory), spacing(scenario, build))
+
+
+# DROPS AT A STALLED SINK
+
+def drops(rng, build, directory):
+    """The sink is stalled from the start until well after three bursts are lost. Channel 1
+    (quota 2, bursts of one page) loses bursts at OPEN; channel 5 (quota 3, bursts of two
+    pages) loses one at its seventeenth word."""
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 9600])
+    short = scenario.channel_set(1, 9600, centres[0], -20.0, rows=4, cols=4, post_len=12,
+                                 post_win=4, max_blocks=1)
+    long_ = scenario.channel_set(5, 9600, centres[1], -20.0, rows=8, cols=8, max_blocks=4)
+    scenario.command(1, 0, "COMMIT", short)
+    scenario.command(5, 0, "COMMIT", long_)
+
+    starts = {1: [1500, 8000, 26000, 48000, 60000], 5: [2500, 25000, 60500]}
+    blocks = {1: [1] * 5, 5: [4, 4, 1]}
+    sets = {1: short, 5: long_}
+    ends = {}
+    for ch in (1, 5):
+        ends[ch] = [scenario.burst(ch, sets[ch], s, blocks=n)
+                    for s, n in zip(starts[ch], blocks[ch])]
+    freeze(scenario)
+    release = 57000
+
+    results = write_top(directory, scenario, BANKS)
+    expect_causes(results, {1: [NORMAL] * 5, 5: [NORMAL] * 3})
+    model = Counters()
+    dropped = {}
+    for ch, result in results.items():
+        quota = shadow.quota(shadow.from_channel_set(sets[ch]))
+        dropped[ch] = stalled_drops(result, quota, release)
+        model.add_channel(ch, result, dropped=dropped[ch])
+        bursts = []
+        for n, burst in enumerate(result.bursts):
+            if n in dropped[ch]:
+                continue
+            burst = list(burst)
+            if n - 1 in dropped[ch]:
+                data, user, last_word = burst[0]
+                burst[0] = (data | reg("STATUS_DROPPED"), user, last_word)
+            bursts.append(burst)
+        write_expected(directory, ch, bursts)
+    if dropped != {1: {2, 3}, 5: {1}}:
+        raise ScenarioError("the stall drops %r, built for 1: {2, 3}, 5: {1}" % dropped)
+
+    last = len(scenario.samples) - 1
+    points = quiet_points(model, 1000, last - SETTLE, step=100) + [last]
+    opens, closes = results[1].open_stamps, results[1].close_stamps
+    before = [p for p in points if p < opens[0]]
+    between = [p for p in points if max(closes[2], results[5].close_stamps[1]) < p < opens[3]]
+    stalled = [p for p in points if closes[3] < p < release - 1000]
+    after = [p for p in points if p > release + SETTLE]
+    if not (before and between and stalled and after):
+        raise ScenarioError("a quiet point is missing around the drops")
+
+    plan = Plan(build)
+    drop_key = (None, reg("DROP_COUNT"))
+    plan.write(0, reg("IRQ_ENABLE"), IRQ_BURST_DROPPED)
+    plan.status(before[0], IRQ_APPLY_DONE, pin=0)
+
+    # after two drops: W1C of the cause, and DROP_COUNT read and cleared
+    sample = between[0]
+    plan.quiet_reads(sample)
+    plan.read(sample, reg("DROP_COUNT"), model.value(drop_key, sample))
+    plan.status(sample, IRQ_APPLY_DONE | IRQ_BURST_DROPPED, pin=1)
+    plan.write(sample, reg("IRQ_STATUS"), IRQ_BURST_DROPPED)
+    plan.status(sample, IRQ_APPLY_DONE, pin=0)
+    plan.clear(sample, model, drop_key, 0)
+    for ch in (1, 5):
+        plan.counters(sample, model, [(ch, FALSE_ALARMS), (ch, FADE_ONSETS)])
+
+    # the third drop raises the cause again, still stalled
+    sample = stalled[0]
+    plan.quiet_reads(sample)
+    plan.read(sample, reg("DROP_COUNT"), model.value(drop_key, sample))
+    plan.status(sample, IRQ_APPLY_DONE | IRQ_BURST_DROPPED, pin=1)
+    plan.write(sample, reg("IRQ_ENABLE"), 0)
+    plan.status(sample, IRQ_APPLY_DONE | IRQ_BURST_DROPPED, pin=0)
+
+    # drained after the release
+    for sample in after:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, counter_keys([1, 5]))
+        plan.status(sample, IRQ_APPLY_DONE | IRQ_BURST_DROPPED, pin=0)
+
+    gap = spacing(scenario, build)
+    stall = "+stall_every=%d +stall_length=%d" % (STALLED, release * gap)
+    save(directory, plan, model_accesses(directory), gap, stall)
+
+
+# INPUT OVERRUN
+
+def overrun(rng, build, directory):
+    """Zero samples on two enabled channels, presented every cycle. Every sample is either
+    accepted or counted lost, and INPUT_OVERRUN follows."""
+    count = 3000
+    scenario = Scenario(rng)
+    for ch, hertz in ((0, -50000.0), (4, 50000.0)):
+        cs = scenario.channel_set(ch, 2400, hertz, -20.0)
+        scenario.command(ch, 0, "COMMIT", cs)
+    zeros = np.zeros((count, 2), dtype=np.int64)
+    scenario.synthesize = lambda: zeros
+    scenario.samples = zeros
+    results = write_top(directory, scenario, BANKS)
+    if any(result.bursts for result in results.values()):
+        raise ScenarioError("the model found a burst in zeros")
+
+    plan = Plan(build)
+    status = reg("IRQ_STATUS")
+    plan.write(0, reg("IRQ_ENABLE"), IRQ_INPUT_OVERRUN)
+    cleared = []
+    for sample, clear in ((500, False), (1200, True), (2000, True), (count - 1, False)):
+        plan.quiet_reads(sample)
+        accepted = plan.log(sample, reg("SAMPLE_COUNT"))
+        lost = plan.log(sample, reg("OVERRUN_COUNT"))
+        seen = plan.log(sample, status)
+        plan.rule("sum", reads=[accepted, lost] + cleared, value=sample)
+        plan.rule("masked", read=seen, mask=reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW,
+                  value=IRQ_APPLY_DONE | IRQ_INPUT_OVERRUN)
+        plan.rule("nonzero", read=lost)
+        plan.rule("nonzero", read=accepted)
+        if clear:
+            cleared.append(lost)
+            plan.write(sample, reg("OVERRUN_COUNT"), 0xFFFFFFFF)
+            plan.read(sample, reg("OVERRUN_COUNT"), 0)
+            plan.write(sample, status, IRQ_INPUT_OVERRUN)
+            plan.rule("masked", read=plan.log(sample, status),
+                      mask=reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW, value=IRQ_APPLY_DONE)
+    save(directory, plan, model_accesses(directory), 1)
+
+
+@dataclasses.dataclass
+class Case:
+    builder: object
+    builds: tuple = ("large", "small")
+
+
+CASES = {
+    "reset_values": Case(reset_values),
+    "irq": Case(irq_causes),
+    "traffic": Case(traffic),
+    "drop": Case(drops),
+    "overrun": Case(overrun),
+}
+
+
+def generate(name, out, seed, attempts=4):
+    for build in CASES[name].builds:
+        directory = os.path.join(out, "%s_%s" % (name, build))
+        for attempt in range(attempts):
+            try:
+                os.makedirs(directory, exist_ok=True)
+                CASES[name].builder(case_rng(seed, name, attempt), build, directory)
+                print("%s: written" % directory)
+                break
+            except (ScenarioError, ValueError) as error:
+                print("%s attempt %d: %s" % (directory, attempt, error))
+        else:
+            raise SystemExit("%s: no draw met the case's intent" % name)
+
+
+# CHECK OF THE HARNESS LOG
+
+def check(directory, log_path):
+    with open(os.path.join(directory, "plan.json")) as source:
+        plan = json.load(source)
+    accesses = plan["accesses"]
+    logged = []
+    if os.path.exists(log_path):
+        with open(log_path) as log:
+            logged = [[int(v) if n != 1 else v for n, v in enumerate(line.split())]
+                      for line in log if line.strip()]
+    errors = []
+    if len(logged) != len(accesses):
+        errors.append("the log holds %d accesses of %d" % (len(logged), len(accesses)))
+    for n, (entry, line) in enumerate(zip(accesses, logged)):
+        if entry[:3] != line[:3]:
+            errors.append("log line %d is %s, planned %s" % (n, line[:3], entry[:3]))
+            break
+
+    # irq follows IRQ_STATUS and IRQ_ENABLE at every read of IRQ_STATUS
+    enable = 0
+    pins = 0
+    for sample, kind, addr, data, error, pin in logged:
+        if kind == "W" and addr == reg("IRQ_ENABLE") and not error:
+            enable = data
+        if kind in "RL" and addr == reg("IRQ_STATUS") and not error:
+            pins += 1
+            if pin != int((data & enable) != 0):
+                errors.append("before sample %d irq is %d with IRQ_STATUS 0x%x and IRQ_ENABLE "
+                              "0x%x" % (sample, pin, data, enable))
+
+    # rules on logged values
+    values = [line[3] for line in logged]
+    for rule in plan["rules"]:
+        kind = rule["kind"]
+        reads = rule["reads"] if "reads" in rule else [rule["read"]]
+        if any(n >= len(values) for n in reads):
+            errors.append("rule %s names an access the log lacks" % kind)
+            continue
+        got = [values[n] for n in reads]
+        where = "before sample %d" % accesses[reads[0]][0] if reads else "(no access)"
+        if kind == "sum" and sum(got) != rule["value"]:
+            errors.append("%s: accepted and lost samples %s add up to %d, %d were presented"
+                          % (where, got, sum(got), rule["value"]))
+        elif kind == "masked" and got[0] & rule["mask"] != rule["value"]:
+            errors.append("%s: 0x%x under mask 0x%x, expected 0x%x"
+                          % (where, got[0], rule["mask"], rule["value"]))
+        elif kind == "nonzero" and got[0] == 0:
+            errors.append("%s: address 0x%x reads 0" % (where, accesses[reads[0]][2]))
+        elif kind == "pin" and logged[reads[0]][5] != rule["value"]:
+            errors.append("%s: irq is %d, the case was built for %d"
+                          % (where, logged[reads[0]][5], rule["value"]))
+    for line in errors[:20]:
+        print("ERROR: %s" % line)
+    print("%d accesses logged, %d irq pin checks, %d rules" % (len(logged), pins,
+                                                               len(plan["rules"])))
+    if errors:
+        print("CHECK FAILED with %d errors" % len(errors))
+        return 1
+    print("CHECK PASSED")
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the counter and interrupt cases, or "
+                                                 "check a harness log against a case's plan.")
+    parser.add_argument("--out", help="one subfolder per case and build")
+    parser.add_argument("--case", help="one case; every case when omitted")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--check", metavar="DIR", help="case folder of a finished run")
+    parser.add_argument("--log", help="the harness log of that run")
+    args = parser.parse_args(argv)
+    if args.check:
+        return check(args.check, args.log or "")
+    if not args.out:
+        parser.error("--out is needed to write cases")
+    names = [args.case] if args.case else list(CASES)
+    for name in names:
+        if name not in CASES:
+            parser.error("unknown case %r, choose from %s" % (name, ", ".join(CASES)))
+        generate(name, args.out, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
