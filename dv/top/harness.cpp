@@ -42,6 +42,17 @@ struct Options {
   uint64_t stall_length = 0;
   std::string dump;            // file for every received burst, empty for none
   unsigned max_errors = 20;    // error lines printed
+  int cuts = -1;               // packets a reset must cut, -1 for any number
+};
+
+struct Reset {
+  uint64_t before_sample;
+  unsigned cycles;
+};
+
+struct Stall {
+  uint64_t from_sample;
+  uint64_t cycles;
 };
 
 std::vector<std::pair<int32_t, int32_t>> read_samples(const std::string& path) {
@@ -80,6 +91,50 @@ std::vector<Access> read_accesses(const std::string& path) {
     accesses.push_back(access);
   }
   return accesses;
+}
+
+// Lines of "before_sample cycles": rst_n is held low for that many cycles just before the
+// sample is presented.
+std::vector<Reset> read_resets(const std::string& path) {
+  std::vector<Reset> resets;
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    Reset reset{};
+    fields >> reset.before_sample >> reset.cycles;
+    resets.push_back(reset);
+  }
+  std::sort(resets.begin(), resets.end(),
+            [](const Reset& a, const Reset& b) { return a.before_sample < b.before_sample; });
+  return resets;
+}
+
+// Lines of "from_sample length": TREADY is held low from the cycle in which the sample is
+// presented, for length cycles. A length of "Ns" is N sample spacings and "Ns-M" is M cycles
+// less, so that a stall can end just before a given sample whatever the spacing.
+std::vector<Stall> read_stalls(const std::string& path, unsigned spacing) {
+  std::vector<Stall> stalls;
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    Stall stall{};
+    std::string length;
+    fields >> stall.from_sample >> length;
+    char* rest = nullptr;
+    stall.cycles = std::strtoull(length.c_str(), &rest, 10);
+    if (*rest == 's') {
+      stall.cycles *= spacing;
+      if (rest[1] == '-') stall.cycles -= std::min<uint64_t>(stall.cycles, std::strtoull(rest + 2, nullptr, 10));
+    }
+    stalls.push_back(stall);
+  }
+  std::sort(stalls.begin(), stalls.end(),
+            [](const Stall& a, const Stall& b) { return a.from_sample < b.from_sample; });
+  return stalls;
 }
 
 std::vector<Burst> read_expected(const std::string& path, bool& found) {
@@ -132,19 +187,48 @@ class Bench {
     top_->pstrb = 0xF;
     top_->pprot = 0;
     in_reset_ = true;
+    reset_edges_ = 0;
     for (unsigned n = 0; n < cycles; n++) tick();
     in_reset_ = false;
     top_->rst_n = 1;
   }
 
-  bool apb(const Access& access, uint32_t& read_data, bool& error) {
+  // A reset in mid-traffic. A packet cut by it is removed from the received bursts, and the
+  // bursts that follow belong to the next segment. The edge that samples rst_n high is ticked
+  // here, so the caller's next inputs fall in the first cycle after reset ends.
+  void reset_in_traffic(unsigned cycles) {
+    if (open_) {
+      std::printf("reset at cycle %llu cuts a burst of channel %u after %zu words\n",
+                  static_cast<unsigned long long>(cycle_), open_channel_,
+                  received_[open_channel_].back().size());
+      received_[open_channel_].pop_back();
+      received_at_[open_channel_].pop_back();
+      received_segment_[open_channel_].pop_back();
+      cut_bursts_++;
+    }
+    open_ = false;
+    hold_pending_ = false;
+    stall_until_ = 0;
+    reset(cycles);
+    tick();
+    segment_++;
+    force_toggle_ = true;
+  }
+
+  void apb_setup(const Access& access) {
     top_->psel = 1;
     top_->penable = 0;
     top_->pwrite = access.write;
     top_->paddr = access.addr;
     top_->pwdata = access.data;
     top_->pstrb = 0xF;
-    tick();
+  }
+
+  bool apb(const Access& access, uint32_t& read_data, bool& error, bool setup_done = false) {
+    if (!setup_done) {
+      apb_setup(access);
+      tick();
+    }
     top_->penable = 1;
     unsigned wait = 0;
     while (true) {
@@ -172,21 +256,31 @@ class Bench {
     samples_presented_++;
   }
 
+  void stall(uint64_t cycles) { stall_until_ = std::max(stall_until_, cycle_ + cycles); }
+  uint64_t stall_end() const { return stall_until_; }
+
   uint64_t cycle() const { return cycle_; }
   uint64_t last_output_cycle() const { return last_output_cycle_; }
   std::map<unsigned, std::vector<Burst>>& received() { return received_; }
   std::map<unsigned, std::vector<uint64_t>>& received_at() { return received_at_; }
+  std::map<unsigned, std::vector<unsigned>>& received_segment() { return received_segment_; }
+  unsigned segment() const { return segment_; }
+  unsigned cut_bursts() const { return cut_bursts_; }
   unsigned protocol_errors() const { return protocol_errors_; }
   bool irq() const { return top_->irq; }
 
  private:
   void drive_ready() {
-    bool stalled = false;
+    bool stalled = cycle_ < stall_until_;
     if (options_.stall_every != 0) {
-      stalled = (cycle_ % options_.stall_every) < options_.stall_length;
+      stalled = stalled || (cycle_ % options_.stall_every) < options_.stall_length;
     }
     std::uniform_int_distribution<unsigned> percent(0, 99);
-    top_->m_axis_tready = !stalled && percent(random_) < options_.ready_percent;
+    bool ready = !stalled && percent(random_) < options_.ready_percent;
+    if (force_toggle_) ready = !last_ready_;
+    force_toggle_ = false;
+    top_->m_axis_tready = ready;
+    last_ready_ = ready;
   }
 
   // Looks at the outputs just before the edge, where the handshake happens.
@@ -194,7 +288,9 @@ class Bench {
     // Outputs are known only once the first edge has sampled the synchronous reset.
     if (cycle_ == 0) return;
     if (in_reset_) {
-      if ((top_->m_axis_tvalid || top_->pready || top_->irq) && protocol_errors_++ < 10)
+      // The first look of a reset comes before its first edge.
+      bool checked = reset_edges_++ > 0;
+      if (checked && (top_->m_axis_tvalid || top_->pready || top_->irq) && protocol_errors_++ < 10)
         std::printf("ERROR: TVALID %d, PREADY %d, IRQ %d in reset at cycle %llu\n", top_->m_axis_tvalid, top_->pready,
                     top_->irq, static_cast<unsigned long long>(cycle_));
       return;
@@ -221,6 +317,7 @@ class Bench {
       open_channel_ = channel;
       received_[channel].emplace_back();
       received_at_[channel].push_back(samples_presented_);
+      received_segment_[channel].push_back(segment_);
     } else if (!open_ || channel != open_channel_) {
       if (protocol_errors_++ < 10)
         std::printf("ERROR: word %08x/%04x/%d of channel %u outside its burst at cycle %llu\n", word.data, word.user,
@@ -239,7 +336,14 @@ class Bench {
   uint64_t last_output_cycle_ = 0;
   std::map<unsigned, std::vector<Burst>> received_;
   std::map<unsigned, std::vector<uint64_t>> received_at_;   // samples presented when each status word left
+  std::map<unsigned, std::vector<unsigned>> received_segment_;  // resets before each status word
   uint64_t samples_presented_ = 0;
+  uint64_t stall_until_ = 0;
+  unsigned segment_ = 0;
+  unsigned reset_edges_ = 0;
+  unsigned cut_bursts_ = 0;
+  bool force_toggle_ = false;
+  bool last_ready_ = false;
   bool in_reset_ = false;
   bool open_ = false;
   unsigned open_channel_ = 0;
@@ -266,6 +370,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("+stall_length=")) options.stall_length = std::atoll(v);
     if (const char* v = value("+dump=")) options.dump = v;
     if (const char* v = value("+max_errors=")) options.max_errors = std::atoi(v);
+    if (const char* v = value("+cuts=")) options.cuts = std::atoi(v);
   }
   return options;
 }
@@ -289,32 +394,69 @@ int main(int argc, char** argv) {
     return 1;
   }
 
+  // A reset splits the run into segments. The last segment is compared exactly, and the
+  // bursts of segment s before it with expected_C_s.txt: each delivered burst must equal the
+  // model's burst in the same place, and only a tail of the model's list may be missing,
+  // because bursts still queued at the reset are lost. The first access listed before the
+  // sample of a reset shares the first cycle after reset with that sample and a TREADY change,
+  // and the other accesses listed there follow the sample.
+  auto resets = read_resets(options.case_dir + "/reset.txt");
+  auto stalls = read_stalls(options.case_dir + "/stall.txt", options.spacing);
+
   Bench bench(options, context.get());
   bench.reset(16);
 
   unsigned errors = 0;
+  auto check_access = [&](const Access& access, uint32_t data, bool error) {
+    if (access.expect_error >= 0 && static_cast<int>(error) != access.expect_error) {
+      if (errors++ < options.max_errors)
+        std::printf("ERROR: APB %c 0x%04x before sample %llu: PSLVERR %d, expected %d\n", access.write ? 'W' : 'R',
+                    access.addr, static_cast<unsigned long long>(access.before_sample), error, access.expect_error);
+    }
+    if (!access.write && !error && data != access.data) {
+      if (errors++ < options.max_errors)
+        std::printf("ERROR: APB read 0x%04x before sample %llu gave 0x%08x, expected 0x%08x\n", access.addr,
+                    static_cast<unsigned long long>(access.before_sample), data, access.data);
+    }
+  };
+
   size_t next_access = 0;
+  size_t next_reset = 0;
+  size_t next_stall = 0;
   uint64_t next_sample_cycle = 0;
   for (size_t k = 0; k <= samples.size(); k++) {
+    bool after_reset = false;
+    while (next_reset < resets.size() && resets[next_reset].before_sample <= k) {
+      while (bench.cycle() < next_sample_cycle) bench.tick();
+      bench.reset_in_traffic(resets[next_reset++].cycles);
+      after_reset = true;
+    }
+    if (after_reset && k < samples.size()) {
+      // FIRST CYCLE AFTER RESET
+      bool shared = next_access < accesses.size() && accesses[next_access].before_sample <= k;
+      if (shared) bench.apb_setup(accesses[next_access]);
+      while (next_stall < stalls.size() && stalls[next_stall].from_sample <= k) bench.stall(stalls[next_stall++].cycles);
+      bench.present_sample(samples[k].first, samples[k].second);
+      next_sample_cycle = bench.cycle() - 1 + options.spacing;
+      if (shared) {
+        const Access& access = accesses[next_access++];
+        uint32_t data = 0;
+        bool error = false;
+        if (!bench.apb(access, data, error, true)) return 1;
+        check_access(access, data, error);
+      }
+    }
     while (next_access < accesses.size() && accesses[next_access].before_sample <= k) {
       const Access& access = accesses[next_access++];
       uint32_t data = 0;
       bool error = false;
       if (!bench.apb(access, data, error)) return 1;
-      if (access.expect_error >= 0 && static_cast<int>(error) != access.expect_error) {
-        if (errors++ < options.max_errors) std::printf("ERROR: APB %c 0x%04x before sample %llu: PSLVERR %d, expected %d\n",
-                                       access.write ? 'W' : 'R', access.addr,
-                                       static_cast<unsigned long long>(access.before_sample), error,
-                                       access.expect_error);
-      }
-      if (!access.write && !error && data != access.data) {
-        if (errors++ < options.max_errors) std::printf("ERROR: APB read 0x%04x before sample %llu gave 0x%08x, expected 0x%08x\n",
-                                       access.addr, static_cast<unsigned long long>(access.before_sample), data,
-                                       access.data);
-      }
+      check_access(access, data, error);
     }
     if (k == samples.size()) break;
+    if (after_reset) continue;
     while (bench.cycle() < next_sample_cycle) bench.tick();
+    while (next_stall < stalls.size() && stalls[next_stall].from_sample <= k) bench.stall(stalls[next_stall++].cycles);
     bench.present_sample(samples[k].first, samples[k].second);
     next_sample_cycle = bench.cycle() - 1 + options.spacing;
   }
@@ -322,16 +464,19 @@ int main(int argc, char** argv) {
   // DRAIN
   options.stall_every = 0;
   uint64_t quiet_limit = options.drain_cycles;
-  uint64_t drain_start = bench.cycle();
+  uint64_t drain_start = std::max(bench.cycle(), bench.stall_end());
   while (bench.cycle() - std::max(bench.last_output_cycle(), drain_start) < quiet_limit) bench.tick();
 
   // RECEIVED BURSTS
+  unsigned last_segment = bench.segment();
   if (!options.dump.empty()) {
     std::ofstream dump(options.dump);
     for (auto& [channel, bursts] : bench.received()) {
       for (size_t b = 0; b < bursts.size(); b++) {
         const Burst& burst = bursts[b];
-        dump << "# channel " << channel << " after sample " << bench.received_at()[channel][b] << "\n";
+        dump << "# channel " << channel << " after sample " << bench.received_at()[channel][b];
+        if (last_segment != 0) dump << " segment " << bench.received_segment()[channel][b];
+        dump << "\n";
         for (const Word& word : burst) dump << word.data << " " << word.user << " " << word.last << "\n";
         dump << "\n";
       }
@@ -341,54 +486,74 @@ int main(int argc, char** argv) {
   // COMPARE
   unsigned channels_checked = 0;
   for (unsigned channel = 0; channel < 64; channel++) {
-    bool found = false;
-    auto expected = read_expected(options.case_dir + "/expected_" + std::to_string(channel) + ".txt", found);
-    auto& got = bench.received()[channel];
-    if (!found) {
-      if (!got.empty()) {
-        if (errors++ < options.max_errors) std::printf("ERROR: channel %u delivered %zu bursts, none expected\n", channel, got.size());
-      }
-      continue;
-    }
-    channels_checked++;
-    if (got.size() != expected.size()) {
-      if (errors++ < options.max_errors) std::printf("ERROR: channel %u delivered %zu bursts, expected %zu\n", channel, got.size(),
-                                     expected.size());
-    }
-    size_t common = std::min(got.size(), expected.size());
-    unsigned bad_bursts = 0;
-    unsigned bad_words = 0;
-    unsigned total_words = 0;
-    for (size_t b = 0; b < common; b++) {
-      bool bad = got[b].size() != expected[b].size();
-      if (got[b].size() != expected[b].size()) {
-        if (errors++ < options.max_errors) std::printf("ERROR: channel %u burst %zu has %zu words, expected %zu\n", channel, b,
-                                       got[b].size(), expected[b].size());
-      }
-      size_t words = std::min(got[b].size(), expected[b].size());
-      for (size_t w = 0; w < words; w++) {
-        const Word& g = got[b][w];
-        const Word& e = expected[b][w];
-        total_words++;
-        if (g.data != e.data || g.user != e.user || g.last != e.last) {
-          bad = true;
-          bad_words++;
-          if (errors++ < options.max_errors) std::printf("ERROR: channel %u burst %zu word %zu: got %08x/%04x/%d expected %08x/%04x/%d\n",
-                                         channel, b, w, g.data, g.user, g.last, e.data, e.user, e.last);
+    for (unsigned segment = 0; segment <= last_segment; segment++) {
+      bool exact = segment == last_segment;
+      std::string name = "/expected_" + std::to_string(channel) + (exact ? "" : "_" + std::to_string(segment)) + ".txt";
+      bool found = false;
+      auto expected = read_expected(options.case_dir + name, found);
+      std::vector<Burst> got;
+      auto& all = bench.received()[channel];
+      for (size_t b = 0; b < all.size(); b++)
+        if (bench.received_segment()[channel][b] == segment) got.push_back(all[b]);
+      std::string where = "channel " + std::to_string(channel) +
+                          (last_segment ? " segment " + std::to_string(segment) : std::string());
+      if (!found) {
+        if (!got.empty()) {
+          if (errors++ < options.max_errors)
+            std::printf("ERROR: %s delivered %zu bursts, none expected\n", where.c_str(), got.size());
         }
+        continue;
       }
-      if (bad) bad_bursts++;
-    }
-    if (bad_bursts != 0 || got.size() != expected.size()) {
-      std::printf("channel %u: %zu bursts delivered of %zu, %u differ, %u of %u compared words differ\n", channel,
-                  got.size(), expected.size(), bad_bursts, bad_words, total_words);
+      if (exact) channels_checked++;
+      bool count_bad = exact ? got.size() != expected.size() : got.size() > expected.size();
+      if (count_bad) {
+        if (errors++ < options.max_errors)
+          std::printf("ERROR: %s delivered %zu bursts, expected %s%zu\n", where.c_str(), got.size(),
+                      exact ? "" : "at most ", expected.size());
+      }
+      size_t common = std::min(got.size(), expected.size());
+      unsigned bad_bursts = 0;
+      unsigned bad_words = 0;
+      unsigned total_words = 0;
+      for (size_t b = 0; b < common; b++) {
+        bool bad = got[b].size() != expected[b].size();
+        if (got[b].size() != expected[b].size()) {
+          if (errors++ < options.max_errors)
+            std::printf("ERROR: %s burst %zu has %zu words, expected %zu\n", where.c_str(), b, got[b].size(),
+                        expected[b].size());
+        }
+        size_t words = std::min(got[b].size(), expected[b].size());
+        for (size_t w = 0; w < words; w++) {
+          const Word& g = got[b][w];
+          const Word& e = expected[b][w];
+          total_words++;
+          if (g.data != e.data || g.user != e.user || g.last != e.last) {
+            bad = true;
+            bad_words++;
+            if (errors++ < options.max_errors)
+              std::printf("ERROR: %s burst %zu word %zu: got %08x/%04x/%d expected %08x/%04x/%d\n", where.c_str(), b,
+                          w, g.data, g.user, g.last, e.data, e.user, e.last);
+          }
+        }
+        if (bad) bad_bursts++;
+      }
+      if (bad_bursts != 0 || count_bad || !exact) {
+        std::printf("%s: %zu bursts delivered of %zu, %u differ, %u of %u compared words differ\n", where.c_str(),
+                    got.size(), expected.size(), bad_bursts, bad_words, total_words);
+      }
     }
   }
   errors += bench.protocol_errors();
 
-  std::printf("%u channels compared, %llu cycles\n", channels_checked, static_cast<unsigned long long>(bench.cycle()));
+  std::printf("%u channels compared, %llu cycles", channels_checked, static_cast<unsigned long long>(bench.cycle()));
+  if (last_segment != 0) std::printf(", %u resets, %u bursts cut", last_segment, bench.cut_bursts());
+  std::printf("\n");
   if (channels_checked == 0) {
     std::printf("ERROR: the case has no expected channel\n");
+    errors++;
+  }
+  if (options.cuts >= 0 && bench.cut_bursts() != static_cast<unsigned>(options.cuts)) {
+    std::printf("ERROR: resets cut %u packets, the case needs %d\n", bench.cut_bursts(), options.cuts);
     errors++;
   }
   if (errors == 0) {
