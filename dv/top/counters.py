@@ -25,7 +25,7 @@ from scenarios import (BANKS, ScenarioError, block_end_stamp, case_rng,  # noqa:
 HEADER = os.path.join(HERE, "..", "..", "include", "rdm_regs.h")
 BUILD_PARAMS = {"large": (48, 96, 8192), "small": (8, 16, 2048)}   # NUM_CH, RATE_BUDGET, words
 PAGE_WORDS = 16
-STALLED = 1 << 40      # stall period longer than any run, so the one stall starts at cycle 0
+OUTPUT_QUEUE_WORDS = 8
 
 
 # REGISTER HEADER
@@ -125,7 +125,7 @@ def counter_keys(channels):
         [(None, reg("DROP_COUNT")), (None, reg("OVERRUN_COUNT"))]
 
 
-def save(directory, plan, base=(), spacing_cycles=None, options=""):
+def save(directory, plan, base=(), spacing_cycles=None):
     """apb.txt in sample order with the case's own accesses after the model's at one sample,
     and plan.json with the same order for the check."""
     merged = [[s, k, a, d, e] for s, k, a, d, e in base] + plan.accesses
@@ -152,8 +152,6 @@ def save(directory, plan, base=(), spacing_cycles=None, options=""):
         json.dump({"accesses": accesses, "rules": rules}, out)
     with open(os.path.join(directory, "spacing_%s.txt" % plan.build), "w") as out:
         out.write("%d\n" % spacing_cycles)
-    with open(os.path.join(directory, "options_%s.txt" % plan.build), "w") as out:
-        out.write(options + "\n")
 
 
 def model_accesses(directory, keep_counters=False):
@@ -368,8 +366,12 @@ def traffic(rng, build, directory):
 
 def drops(rng, build, directory):
     """The sink is stalled from the start until well after three bursts are lost. Channel 1
-    (quota 2, bursts of one page) loses bursts at OPEN; channel 5 (quota 3, bursts of two
-    pages) loses one at its seventeenth word."""
+    (quota 2, bursts of one page) loses bursts at OPEN, and channel 5 (quota 3, bursts of two
+    pages) loses one at its seventeenth word.
+
+    Channel 5 closes the first burst, so the output queue of eight words (output unit design
+    note, Drain) fills with words of its first page and frees nothing of channel 1.
+    """
     scenario = Scenario(rng, ebn0_db=25.0)
     centres = frequency_plan([9600, 9600])
     short = scenario.channel_set(1, 9600, centres[0], -20.0, rows=4, cols=4, post_len=12,
@@ -378,7 +380,7 @@ def drops(rng, build, directory):
     scenario.command(1, 0, "COMMIT", short)
     scenario.command(5, 0, "COMMIT", long_)
 
-    starts = {1: [1500, 8000, 26000, 48000, 60000], 5: [2500, 25000, 60500]}
+    starts = {1: [23000, 29500, 36000, 48000, 60000], 5: [1500, 24000, 60500]}
     blocks = {1: [1] * 5, 5: [4, 4, 1]}
     sets = {1: short, 5: long_}
     ends = {}
@@ -391,10 +393,9 @@ def drops(rng, build, directory):
     results = write_top(directory, scenario, BANKS)
     expect_causes(results, {1: [NORMAL] * 5, 5: [NORMAL] * 3})
     model = Counters()
-    dropped = {}
+    quotas = {ch: shadow.quota(shadow.from_channel_set(sets[ch])) for ch in results}
+    dropped = stalled_drops(results, quotas, release, OUTPUT_QUEUE_WORDS)
     for ch, result in results.items():
-        quota = shadow.quota(shadow.from_channel_set(sets[ch]))
-        dropped[ch] = stalled_drops(result, quota, release)
         model.add_channel(ch, result, dropped=dropped[ch])
         bursts = []
         for n, burst in enumerate(result.bursts):
@@ -449,9 +450,9 @@ def drops(rng, build, directory):
         plan.counters(sample, model, counter_keys([1, 5]))
         plan.status(sample, IRQ_APPLY_DONE | IRQ_BURST_DROPPED, pin=0)
 
-    gap = spacing(scenario, build)
-    stall = "+stall_every=%d +stall_length=%d" % (STALLED, release * gap)
-    save(directory, plan, model_accesses(directory), gap, stall)
+    with open(os.path.join(directory, "stall.txt"), "w") as out:
+        out.write("# from_sample length\n0 %ds\n" % release)
+    save(directory, plan, model_accesses(directory), spacing(scenario, build))
 
 
 # INPUT OVERRUN

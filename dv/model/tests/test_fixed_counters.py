@@ -94,12 +94,28 @@ def test_a_run_that_ends_in_a_burst_is_refused_without_a_cut():
 
 
 def test_stalled_sink_drops_at_open_and_at_a_word():
-    result = result_of([(100, 200, NORMAL), (300, 400, NORMAL), (500, 600, NORMAL),
-                        (700, 800, NORMAL)])
-    result.bursts = [[0] * 5, [0] * 16, [0] * 5, [0] * 5]
-    assert counters.stalled_drops(result, 2, 1000) == {2, 3}
-    result.bursts = [[0] * 17, [0] * 17, [0] * 5, [0] * 5]
-    assert counters.stalled_drops(result, 3, 1000) == {1, 3}
-    assert counters.stalled_drops(result, 3, 650) == {1}
+    short = result_of([(100, 200, NORMAL), (300, 400, NORMAL), (500, 600, NORMAL),
+                       (700, 800, NORMAL)])
+    short.bursts = [[0] * 5, [0] * 16, [0] * 5, [0] * 5]
+    assert counters.stalled_drops({0: short}, {0: 2}, 1000) == {0: {2, 3}}
+    long_ = result_of([(100, 200, NORMAL), (300, 400, NORMAL), (500, 600, NORMAL),
+                       (700, 800, NORMAL)])
+    long_.bursts = [[0] * 17, [0] * 17, [0] * 5, [0] * 5]
+    assert counters.stalled_drops({1: long_}, {1: 3}, 1000) == {1: {1, 3}}
+    assert counters.stalled_drops({1: long_}, {1: 3}, 650) == {1: {1}}
     with pytest.raises(ValueError):
-        counters.stalled_drops(result, 3, 750)
+        counters.stalled_drops({1: long_}, {1: 3}, 750)
+
+
+def test_output_queue_frees_the_pages_of_the_oldest_bursts():
+    short = result_of([(100, 200, NORMAL), (300, 400, NORMAL), (500, 600, NORMAL)])
+    short.bursts = [[0] * 2] * 3
+    long_ = result_of([(150, 700, NORMAL), (750, 900, NORMAL)])
+    long_.bursts = [[0] * 17] * 2
+    # the short bursts close first and leave whole, so only the long channel drops
+    assert counters.stalled_drops({0: short, 1: long_}, {0: 2, 1: 3}, 1000, 8) == \
+        {0: set(), 1: {1}}
+    # the long burst closes first and fills the queue with words of its first page
+    long_.open_stamps, long_.close_stamps = [20, 250], [90, 450]
+    assert counters.stalled_drops({0: short, 1: long_}, {0: 2, 1: 3}, 1000, 8) == \
+        {0: {2}, 1: {1}}

@@ -91,24 +91,59 @@ class Counters:
 PAGE_WORDS = 16
 
 
-def stalled_drops(result, quota, release):
-    """Indices of the bursts that a sink stalled from reset until the release sample drops.
+def stalled_drops(results, quotas, release, queue_words=0):
+    """Indices of the bursts, per channel, that a sink stalled from reset until the release
+    sample drops.
 
-    Every burst closed before the release stays in the pool, so the channel holds its pages.
-    An OPEN that would take the channel past its quota drops the burst, and so does a word
-    that needs a page past it. A burst that opens before the release and closes after it has
-    no defined outcome. Bursts that open after the release find the pool drained.
+    results and quotas map each channel to its model run and its quota in pages. A burst
+    holds ceil(words / 16) pages, word 0 of its first page being reserved for the status
+    word. An OPEN that would take the channel past its quota drops the burst, and so does a
+    word that needs a page past it. The drain still moves queue_words words of the oldest
+    bursts, status words included, into the output queue ahead of the stalled sink, and a
+    page whose last word has moved is free again. A burst that opens before the release and
+    closes after it has no defined outcome. Bursts that open after the release find the pool
+    drained.
+
+    A burst's later pages are charged at its close. That is exact while nothing drains
+    between a burst's OPEN and its close, which a case must arrange.
     """
-    held = 0
-    dropped = set()
-    for n, (first, last) in enumerate(zip(result.open_stamps, result.close_stamps)):
-        if first >= release:
+    events = []
+    for ch, result in results.items():
+        for n, (first, last) in enumerate(zip(result.open_stamps, result.close_stamps)):
+            if first >= release:
+                continue
+            if last >= release:
+                raise ValueError("channel %d burst %d is open when the sink is released" % (ch, n))
+            events += [(first, 0, ch, n), (last, 1, ch, n)]
+    held = {ch: 0 for ch in results}
+    dropped = {ch: set() for ch in results}
+    queued = []        # [channel, words, words moved, pages freed]
+    room = queue_words
+    for _, close, ch, n in sorted(events):
+        words = len(results[ch].bursts[n])
+        pages = -(-words // PAGE_WORDS)
+        if n in dropped[ch]:
             continue
-        if last >= release:
-            raise ValueError("burst %d is open when the sink is released" % n)
-        pages = -(-len(result.bursts[n]) // PAGE_WORDS)
-        if held + 1 > quota or held + pages > quota:
-            dropped.add(n)
-        else:
-            held += pages
+        if not close:
+            if held[ch] + 1 > quotas[ch]:
+                dropped[ch].add(n)
+            continue
+        if held[ch] + pages > quotas[ch]:
+            dropped[ch].add(n)
+            continue
+        held[ch] += pages
+        queued.append([ch, words, 0, 0])
+        while queued and room:
+            entry = queued[0]
+            step = min(room, entry[1] - entry[2])
+            room -= step
+            entry[2] += step
+            last_slot = entry[1] - 1
+            read_slot = entry[2] - 1
+            freed = sum(1 for page in range(-(-entry[1] // PAGE_WORDS))
+                        if read_slot >= min(PAGE_WORDS * (page + 1) - 1, last_slot))
+            held[entry[0]] -= freed - entry[3]
+            entry[3] = freed
+            if entry[2] == entry[1]:
+                queued.pop(0)
     return dropped
