@@ -1,9 +1,10 @@
 COUNTERS_DIR := $(TOP_DIR)/counters
-COUNTERS_CI  := reset_values irq traffic drop overrun
+COUNTERS_CI  := reset_values irq traffic drop overrun reset_traffic
 
 ifneq ($(TOP_F),)
 
-$(COUNTERS_DIR)/%.stamp: dv/top/counters.py dv/top/scenarios.py include/rdm_regs.h $(TOP_MODEL)
+$(COUNTERS_DIR)/%.stamp: dv/top/counters.py dv/top/scenarios.py dv/top/reconfig.py include/rdm_regs.h \
+    $(TOP_MODEL)
 	@mkdir -p $(@D)
 	@if python3 dv/top/counters.py --out $(@D) --case $* --seed $(TOP_SEED) \
 	    > $(@D)/$*.log 2>&1; then echo ok > $@; \

@@ -13,14 +13,15 @@ sys.path.insert(0, HERE)
 
 from rdm_model import tx  # noqa: E402
 from rdm_model.channel import DeepFade  # noqa: E402
-from rdm_model.fixed import shadow  # noqa: E402
+from rdm_model.fixed import channel_rx, shadow  # noqa: E402
 from rdm_model.fixed.counters import (BURST_COUNT, CHANNEL_COUNTERS, FADE_ONSETS,  # noqa: E402
                                       FALSE_ALARMS, Counters, stalled_drops)
 from rdm_model.fixed.frm import LOST, NO_POSTAMBLE, NORMAL, TRUNCATED  # noqa: E402
-from rdm_model.fixed.vectors import SETTLE, Scenario, write_top  # noqa: E402
+from rdm_model.fixed.vectors import SETTLE, Scenario, write_lines, write_top  # noqa: E402
+from reconfig import host_setup, segment  # noqa: E402
 from scenarios import (BANKS, ScenarioError, block_end_stamp, case_rng,  # noqa: E402
-                       expect_causes, freeze, frequency_plan, model_run, read_accesses, spacing,
-                       variant)
+                       commands_of, expect_causes, freeze, frequency_plan, model_run,
+                       read_accesses, spacing, variant)
 
 HEADER = os.path.join(HERE, "..", "..", "include", "rdm_regs.h")
 BUILD_PARAMS = {"large": (48, 96, 8192), "small": (8, 16, 2048)}   # NUM_CH, RATE_BUDGET, words
@@ -496,6 +497,111 @@ def overrun(rng, build, directory):
     save(directory, plan, model_accesses(directory), 1)
 
 
+# RESET IN MID-TRAFFIC
+
+def reset_traffic(rng, build, directory):
+    """Counts before a reset, zero right after it, and counts of the next segment only.
+
+    Both channels are inside a burst on the air at the reset, and are configured again after
+    it. The bursts delivered before the reset are compared by the harness's prefix rule.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 4800])
+    a = scenario.channel_set(1, 9600, centres[0], -20.0, rows=4, cols=8, max_blocks=2,
+                             fade_limit=24)
+    b = scenario.channel_set(3, 4800, centres[1], -20.0, rows=4, cols=8, max_blocks=3)
+    wrong_post = variant(a, postamble=tx.random_word(rng, 16))
+    reset = 32000
+
+    # before the reset
+    scenario.command(1, 0, "COMMIT", a)
+    scenario.command(3, 0, "COMMIT", b)
+    scenario.burst(1, a, 1500, blocks=2, deep_fades=[DeepFade(75, 12, 30.0)])
+    scenario.burst(1, wrong_post, 12000, blocks=2)
+    scenario.burst(3, b, 3000, blocks=2)
+    crossing = {1: 27000, 3: 23500}
+    scenario.burst(1, a, crossing[1], blocks=2)
+    scenario.burst(3, b, crossing[3], blocks=2)
+
+    # after it
+    scenario.command(1, reset + 100, "COMMIT", a)
+    scenario.command(3, reset + 200, "COMMIT", b)
+    scenario.burst(1, a, reset + 5000, blocks=2)
+    scenario.burst(1, a, reset + 15000, blocks=2, deep_fades=[DeepFade(75, 60, 30.0)])
+    scenario.burst(1, a, reset + 28000, blocks=1)
+    scenario.burst(3, b, reset + 12000, blocks=1)
+    scenario.burst(3, b, reset + 26000, blocks=2)
+    freeze(scenario)
+    total = len(scenario.samples)
+    traced = model_run(segment(scenario, reset, total), 3, trace=True)
+    scenario.command(3, reset + block_end_stamp(traced, 1, 1, 4, 8) + 2, "FLUSH", b)
+
+    # segment after the reset as an ordinary case, the one before it for the prefix rule
+    before = segment(scenario, 0, reset)
+    after = segment(scenario, reset, total)
+    results = write_top(directory, after, BANKS)
+    earlier = {ch: channel_rx.run(before.samples, commands_of(before, ch), BANKS, channel=ch)
+               for ch in (1, 3)}
+    expect_causes(earlier, {1: [NORMAL, NO_POSTAMBLE], 3: [NORMAL]})
+    expect_causes(results, {1: [NORMAL, LOST, NORMAL], 3: [NORMAL, TRUNCATED]})
+    if not all(result.open_at_end for result in earlier.values()):
+        raise ScenarioError("a channel is not inside a burst at the reset")
+    if not earlier[1].onset_stamps or not results[1].onset_stamps:
+        raise ScenarioError("channel 1 has no fade onset on one side of the reset")
+    for ch, result in earlier.items():
+        write_lines(os.path.join(directory, "expected_%d_0.txt" % ch), "tdata tuser tlast",
+                    [row for n, burst in enumerate(result.bursts)
+                     for row in ([None] if n else []) + list(burst)])
+    base = host_setup(before, 0)
+    base += [(sample + reset, kind, addr, data, error)
+             for sample, kind, addr, data, error in model_accesses(directory)]
+    write_lines(os.path.join(directory, "samples.txt"), "I Q", scenario.samples)
+    write_lines(os.path.join(directory, "reset.txt"), "before_sample cycles", [(reset, 16)])
+
+    model = Counters()
+    for ch in (1, 3):
+        model.add_channel(ch, earlier[ch], cut=reset)
+        model.add_burst(crossing[ch], reset)
+    model.reset(reset)
+    for ch in (1, 3):
+        model.add_channel(ch, results[ch], shift=reset)
+    last = total - 1
+    points = quiet_points(model, 1000, last - SETTLE) + [last]
+    ahead = [p for p in points if p < reset]
+    behind = [p for p in points if p > reset]
+    if not ahead or len(behind) < 3:
+        raise ScenarioError("too few quiet points around the reset")
+
+    plan = Plan(build)
+    keys = counter_keys([1, 3])
+    plan.write(0, reg("IRQ_ENABLE"), IRQ_APPLY_DONE)
+    for sample in ahead:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, keys)
+        plan.status(sample, IRQ_APPLY_DONE, pin=1)
+    if not all(model.value((ch, BURST_COUNT), ahead[-1]) for ch in (1, 3)):
+        raise ScenarioError("no burst is counted before the reset")
+
+    # the first accesses after reset, following the model's ID read
+    plan.counters(reset, model, keys)
+    plan.status(reset, 0, pin=0)
+    plan.read(reset, reg("IRQ_ENABLE"), 0)
+    plan.read(reset, reg("SAMPLE_COUNT"), 1)
+    plan.write(reset, reg("IRQ_ENABLE"), IRQ_APPLY_DONE)
+
+    clears = [((1, BURST_COUNT), 0xFFFFFFFF), ((3, BURST_COUNT), 0x5A5A5A5A)]
+    for sample in behind:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, keys)
+        plan.status(sample, IRQ_APPLY_DONE, pin=1)
+        if clears and sample != last and model.value(clears[0][0], sample):
+            key, data = clears.pop(0)
+            plan.clear(sample, model, key, data)
+    if clears:
+        raise ScenarioError("%d clears found no count to clear" % len(clears))
+    save(directory, plan, base, spacing(scenario, build))
+
+
 @dataclasses.dataclass
 class Case:
     builder: object
@@ -508,6 +614,7 @@ CASES = {
     "traffic": Case(traffic),
     "drop": Case(drops),
     "overrun": Case(overrun),
+    "reset_traffic": Case(reset_traffic),
 }
 
 
@@ -546,9 +653,18 @@ def check(directory, log_path):
             break
 
     # irq follows IRQ_STATUS and IRQ_ENABLE at every read of IRQ_STATUS
+    resets = []
+    reset_file = os.path.join(directory, "reset.txt")
+    if os.path.exists(reset_file):
+        with open(reset_file) as lines:
+            resets = sorted(int(line.split()[0]) for line in lines
+                            if line.strip() and not line.startswith("#"))
     enable = 0
     pins = 0
     for sample, kind, addr, data, error, pin in logged:
+        while resets and sample >= resets[0]:
+            resets.pop(0)
+            enable = 0
         if kind == "W" and addr == reg("IRQ_ENABLE") and not error:
             enable = data
         if kind in "RL" and addr == reg("IRQ_STATUS") and not error:
