@@ -475,7 +475,6 @@ def overrun(rng, build, directory):
 
     plan = Plan(build)
     status = reg("IRQ_STATUS")
-    plan.write(0, reg("IRQ_ENABLE"), IRQ_INPUT_OVERRUN)
     cleared = []
     for sample, clear in ((500, False), (1200, True), (2000, True), (count - 1, False)):
         plan.quiet_reads(sample)
@@ -487,13 +486,19 @@ def overrun(rng, build, directory):
                   value=IRQ_APPLY_DONE | IRQ_INPUT_OVERRUN)
         plan.rule("nonzero", read=lost)
         plan.rule("nonzero", read=accepted)
+        if sample == 500:
+            plan.rule("pin", read=seen, value=0)
+            plan.write(sample, reg("IRQ_ENABLE"), IRQ_INPUT_OVERRUN)
+            plan.rule("pin", read=plan.log(sample, status), value=1)
         if clear:
             cleared.append(lost)
             plan.write(sample, reg("OVERRUN_COUNT"), 0xFFFFFFFF)
             plan.read(sample, reg("OVERRUN_COUNT"), 0)
             plan.write(sample, status, IRQ_INPUT_OVERRUN)
-            plan.rule("masked", read=plan.log(sample, status),
-                      mask=reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW, value=IRQ_APPLY_DONE)
+            seen = plan.log(sample, status)
+            plan.rule("masked", read=seen, mask=reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW,
+                      value=IRQ_APPLY_DONE)
+            plan.rule("pin", read=seen, value=0)
     save(directory, plan, model_accesses(directory), 1)
 
 
