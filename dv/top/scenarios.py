@@ -375,7 +375,7 @@ def flush_end(rng):
     traced = model_run(scenario, 2, trace=True)
     inside = block_end_stamp(traced, 0, 1, 8, 8) + 200
     scenario.command(2, inside, "COMMIT", c2)
-    scenario.command(2, inside + 1000, "FLUSH", c2)
+    scenario.command(2, inside + 1000, "FLUSH", variant(c, rows=16, cols=16))
 
     def expect(results):
         expect_causes(results, {0: [TRUNCATED, NORMAL], 1: [TRUNCATED, TRUNCATED],
@@ -436,15 +436,14 @@ def idle_sample(rng, scenario, ch, first, last):
     raise ScenarioError("channel %d is never idle long enough" % ch)
 
 
-def random_activity(rng, scenario, ch, home, centre, level_dbfs, start, stop, current=None):
+def random_activity(rng, scenario, ch, home, centre, level_dbfs, start, stop):
     """Random commits, flushes, enables, disables, retunes and rate changes on one channel.
 
     Rates never go above the home rate and retunes stay within 1/24 of it, so the channel
-    plan stays legal. A flush repeats the last set written, because a flush in WAIT_IDLE
-    applies the frozen shadow set and the writes before it are refused.
+    plan stays legal. A flush writes the home set or a retune of it. In WAIT_IDLE those writes
+    are refused and the flush applies the set its commit froze.
     """
     rates = [r for r in (2400, 4800, 9600) if r <= home.symbol_rate]
-    current = current or home
     t = start
     while t < stop:
         kind = rng.choice(["home", "retune", "rate", "disable", "flush"], p=[.25, .2, .2, .15, .2])
@@ -457,12 +456,12 @@ def random_activity(rng, scenario, ch, home, centre, level_dbfs, start, stop, cu
         elif kind == "disable":
             cs = variant(home, enable=False)
         elif kind == "flush":
-            cs = current
+            move = float(rng.uniform(-home.symbol_rate / 24.0, home.symbol_rate / 24.0))
+            cs = variant(home, freq_word=tx.word_from_frequency(centre + move))
         else:
             cs = home
         command = "FLUSH" if kind == "flush" else "COMMIT"
         if try_command(scenario, ch, t, command, cs):
-            current = cs
             t += int(rng.integers(2500, 6000))
         else:
             t += int(rng.integers(300, 1200))
@@ -531,8 +530,7 @@ def isolation(rng, watched, active, level_dbfs, coefficient_writes):
     retuned = variant(home, freq_word=tx.word_from_frequency(plan[scripted] + 300))
     if not try_command(busy, scripted, middle, "FLUSH", retuned):
         raise ScenarioError("flush inside a burst of channel %d was not taken" % scripted)
-    random_activity(rng, busy, scripted, home, plan[scripted], level_dbfs, middle + 2000, stop,
-                    current=retuned)
+    random_activity(rng, busy, scripted, home, plan[scripted], level_dbfs, middle + 2000, stop)
     for ch in sorted(active):
         if ch != scripted:
             random_activity(rng, busy, ch, homes[ch], plan[ch], level_dbfs,

@@ -188,6 +188,9 @@ def run(samples, commands, banks, channel=0, trace=False, retire_margin=RETIRE_M
             break
         resolve(n_c)
         state = handshake["state"]
+        if kind == "FLUSH":
+            waiting = state == WAIT_IDLE
+            fields = shadow.flush_set(waiting, handshake["pending"][0] if waiting else None, fields)
         reason = shadow.refusal(fields)
         if kind not in ("COMMIT", "FLUSH"):
             raise ValueError("unknown command %r" % (kind,))

@@ -102,6 +102,16 @@ def refusal(fields):
     return None
 
 
+def flush_set(waiting_commit, frozen, written):
+    """The set a flush applies.
+
+    Shadow writes are refused outside IDLE, so a flush accepted in WAIT_IDLE finds the store
+    still holding the set its commit froze, and it applies that set. Otherwise the store
+    holds what the host wrote before the flush.
+    """
+    return frozen if waiting_commit else written
+
+
 def units(fields):
     return RATE_UNITS[fields["RATE"]] if fields["ENABLE"] else 0
 
