@@ -1,0 +1,2 @@
+rtl/top/rdm_top_chk.sv
+rtl/top/rdm_top_bind.sv
