@@ -2,9 +2,10 @@
 # CASE_seedN runs the case of CASE from another random start state.
 
 RCF_DIR      := $(TOP_DIR)/reconfig
-RCF_CI       := reset_traffic reset_traffic_seed2
-RCF_CI_large := $(RCF_CI)
-RCF_CI_small := $(RCF_CI)
+RCF_CI       := reset_traffic reset_traffic_seed2 commit_flush flush_at_park flush_traceback \
+                coef_banks stalled_sink ready_full
+RCF_CI_large := $(RCF_CI) admission_large
+RCF_CI_small := $(RCF_CI) admission_small
 RCF_LONG_large :=
 RCF_LONG_small :=
 rcf_case      = $(firstword $(subst _seed, ,$(1)))

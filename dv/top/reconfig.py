@@ -11,18 +11,25 @@ import scenarios  # noqa: E402
 from scenarios import (BANKS, Case, Run, ScenarioError, case_rng, commands_of,  # noqa: E402
                        expect_all_normal, expect_causes, freeze, frequency_plan, model_run,
                        sps, variant)
-from rdm_model.fixed import channel_rx, shadow  # noqa: E402
-from rdm_model.fixed.frm import NORMAL  # noqa: E402
+from rdm_model import tx  # noqa: E402
+from rdm_model.fixed import channel_rx, out, shadow  # noqa: E402
+from rdm_model.fixed.frm import NORMAL, TRUNCATED  # noqa: E402
 from rdm_model.fixed.vectors import (CHANNEL_BASE, COEF_BASE, COMMAND, COMMIT_BIT,  # noqa: E402
                                      FLUSH_BIT, ID_VALUE, Scenario, write_lines, write_top)
 
 # GLOBAL REGISTERS
 IRQ_STATUS = 0x08
+IRQ_ENABLE = 0x0C
 SAMPLE_COUNT = 0x10
 RATE_USED = 0x18
 PAGES_USED = 0x1C
 DROP_COUNT = 0x20
+OVERRUN_COUNT = 0x24
 APPLY_BUSY_LO = 0x28
+APPLY_DONE = 1 << 0
+COMMIT_REFUSED = 1 << 1
+BURST_DROPPED = 1 << 2
+INPUT_OVERRUN = 1 << 3
 
 # CHANNEL REGISTERS
 REG_STATE = 0x40
@@ -30,6 +37,28 @@ REG_RESTART = 0x44
 REG_COMMIT = 0x48
 REG_PARK = 0x4C
 REG_BURSTS = 0x54
+REG_QUOTA = 0x50
+STATE_WAIT_IDLE = 1
+STATE_WAIT_INJECT = 2
+STATE_MASK = 3
+
+
+class CheckedRun(Run):
+    """A run whose accesses are checked: every command and shadow write of the scenario
+    expects the PSLVERR that the model's handshake gives, and restart stamps are read after
+    every apply.
+
+    drops: channel to the indices of its bursts that the stalled sink must drop.
+    stalls: (sample, length) lines of stall.txt. adjust: called on the final access list.
+    """
+
+    def __init__(self, folder, scenario, drops=None, stalls=None, adjust=None, stamp_reads=True,
+                 **kwargs):
+        super().__init__(folder, scenario, **kwargs)
+        self.drops = drops or {}
+        self.stalls = stalls or []
+        self.adjust = adjust
+        self.stamp_reads = stamp_reads
 
 
 class ResetRun(Run):
@@ -155,6 +184,130 @@ def write_stalls(directory, stalls):
                 out.write("%d %s\n" % (sample, length))
 
 
+# CHECKED RUNS
+
+def writes_refused(result, n_c):
+    """Whether the channel's apply was still open when a command at n_c came, so the shadow
+    writes before that command were refused."""
+    earlier = [n for n in result.accepted if n < n_c]
+    if not earlier:
+        return False
+    previous = max(earlier)
+    return not any(previous <= n_i < n_c for n_i, _, _ in result.injections)
+
+
+def mark_commands(accesses, results):
+    """PSLVERR for the scenario's commands and the 12 shadow writes before each."""
+    marked = list(accesses)
+    for index, (sample, kind, address, data, error) in enumerate(marked):
+        if kind != "W" or address != COMMAND:
+            continue
+        ch = data & 0x3F
+        refused = writes_refused(results[ch], sample)
+        marked[index] = (sample, kind, address, data, 0)
+        base = CHANNEL_BASE + 0x80 * ch
+        for back in range(index - 12, index):
+            s, k, a, d, _ = marked[back]
+            if s != sample or k != "W" or not base <= a < base + 0x30:
+                raise ScenarioError("shadow writes of a command are not in order")
+            marked[back] = (s, k, a, d, int(refused))
+    return marked
+
+
+def state_word(fields, apply_state=0):
+    return (apply_state | (fields["ENABLE"] << 4) | (fields["RATE"] << 5)
+            | ((fields["BANK"] & 7) << 8))
+
+
+def apply_reads(results, total):
+    """Stamp and state reads once every apply has surely retired and before the channel's
+    next command."""
+    reads = []
+    for ch, result in results.items():
+        for n_i, fields, flush in result.injections:
+            t = n_i + channel_rx.RETIRE_MARGIN + 64
+            later = [n for n in result.accepted if n > n_i]
+            if t >= total - 1 or (later and t >= min(later) - 64):
+                continue
+            base = CHANNEL_BASE + 0x80 * ch
+            commit = max(n for n in result.accepted if n <= n_i)
+            reads += [(t, "R", base + REG_STATE, state_word(fields), 0),
+                      (t, "R", base + REG_RESTART, n_i + 1, 0),
+                      (t, "R", base + REG_COMMIT, commit, 0)]
+            if not flush and n_i - channel_rx.D_APPLY in result.parks:
+                reads.append((t, "R", base + REG_PARK, (n_i - channel_rx.D_APPLY) & 0xFFFF, 0))
+    return reads
+
+
+def replace_read(accesses, address, value, sample=None):
+    changed = 0
+    for index, (s, kind, a, d, error) in enumerate(accesses):
+        if kind == "R" and a == address and (sample is None or s == sample):
+            accesses[index] = (s, kind, a, value, error)
+            changed += 1
+    if not changed:
+        raise ScenarioError("no read of 0x%04x to change" % address)
+
+
+def write_expected(directory, ch, bursts):
+    rows = []
+    for burst in bursts:
+        if rows:
+            rows.append(None)
+        rows.extend(burst)
+    write_lines(os.path.join(directory, "expected_%d.txt" % ch), "tdata tuser tlast", rows)
+
+
+def write_checked_run(directory, run, case, banks=BANKS):
+    results = write_top(directory, run.scenario, banks)
+    last = len(run.scenario.samples) - 1
+    dropped = 0
+    for ch, lost in run.drops.items():
+        if max(lost) >= len(results[ch].bursts):
+            raise ScenarioError("channel %d has no burst %d to drop" % (ch, max(lost)))
+        results[ch].bursts = out.drop(results[ch].bursts, set(lost))
+        results[ch].causes = [c for n, c in enumerate(results[ch].causes) if n not in lost]
+        write_expected(directory, ch, results[ch].bursts)
+        dropped += len(lost)
+    if run.expect is not None:
+        run.expect(results)
+
+    accesses = mark_commands(scenarios.read_accesses(os.path.join(directory, "apb.txt")),
+                             results)
+    if run.stamp_reads:
+        accesses += apply_reads(results, last)
+    accesses += run.extra + scenarios.closing_reads(results, run, last)
+    for ch, lost in run.drops.items():
+        replace_read(accesses, CHANNEL_BASE + 0x80 * ch + REG_BURSTS, len(results[ch].bursts))
+    if dropped:
+        replace_read(accesses, DROP_COUNT, getattr(run, "drops_at_end", dropped), last)
+        status = APPLY_DONE | BURST_DROPPED | (COMMIT_REFUSED if run.refused_commands else 0)
+        replace_read(accesses, IRQ_STATUS, status, last)
+    if run.adjust is not None:
+        accesses = run.adjust(accesses, results)
+    accesses.sort(key=lambda access: access[0])
+    write_accesses(os.path.join(directory, "apb.txt"), accesses)
+    for build in case.builds:
+        spacing = getattr(run, "spacing", None) or scenarios.spacing(run.load, build)
+        with open(os.path.join(directory, "spacing_%s.txt" % build), "w") as out_file:
+            out_file.write("%d\n" % spacing)
+    with open(os.path.join(directory, "options.txt"), "w") as out_file:
+        out_file.write(case.options + "\n")
+    return results
+
+
+def shadow_accesses(sample, ch, fields, error):
+    base = CHANNEL_BASE + 0x80 * ch
+    return [(sample, "W", base + 4 * index, word, error)
+            for index, word in enumerate(shadow.to_words(fields))]
+
+
+def host_command(sample, ch, kind, fields, error):
+    """Shadow writes and a COMMAND that the model does not see, with their PSLVERR."""
+    bit = {"COMMIT": COMMIT_BIT, "FLUSH": FLUSH_BIT}[kind]
+    return shadow_accesses(sample, ch, fields, 0) + [(sample, "W", COMMAND, ch | bit, error)]
+
+
 # RESET IN MID-TRAFFIC
 
 def reset_traffic(rng):
@@ -220,8 +373,571 @@ def reset_traffic(rng):
     return [run]
 
 
+# COMMIT AND FLUSH
+
+def busy_windows(result, total):
+    windows = []
+    for n_c in result.accepted:
+        later = [n_i for n_i, _, _ in result.injections if n_i >= n_c]
+        windows.append((n_c - 1, (later[0] if later else total) + channel_rx.RETIRE_MARGIN))
+    return windows
+
+
+def commit_flush(rng):
+    """Repeated commits and flushes on a live channel, and on a disabled one.
+
+    Channel 0 parks for a commit, is flushed inside a burst, and then gets a commit inside a
+    burst that a flush replaces in WAIT_IDLE: the flush writes another set, which is refused,
+    and applies the committed one at once. Channel 1 is committed and flushed while disabled,
+    enabled, disabled through a park and enabled again by a flush. The apply state, the
+    frozen shadow set and the refusals of writes and commands are read while an apply is
+    open, and the stamps after every apply.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 4800])
+
+    # channel 0
+    a = scenario.channel_set(0, 9600, centres[0], -20.0, rows=8, cols=8, max_blocks=3)
+    scenario.command(0, 0, "COMMIT", a)
+    end = scenario.burst(0, a, 1500, blocks=2)
+    b = variant(a, freq_word=tx.word_from_frequency(centres[0] + 800))
+    commit_b = end + 1000
+    scenario.command(0, commit_b, "COMMIT", b)
+    end = scenario.burst(0, b, commit_b + 1500, blocks=3, offset_hz=800)
+    end = scenario.burst(0, b, end + 1500, blocks=2, offset_hz=800)
+    end = scenario.burst(0, b, end + 1500, blocks=3, offset_hz=800)
+    c = variant(b, rows=4, cols=8, max_blocks=4)
+    end = scenario.burst(0, c, end + 2500, blocks=2, offset_hz=800)
+    idle_flush = end + 1500
+
+    # channel 1
+    e = scenario.channel_set(1, 4800, centres[1], -20.0, rows=8, cols=8, max_blocks=2)
+    off = variant(e, enable=False)
+    t = 3000
+    scenario.command(1, t, "COMMIT", off)
+    scenario.command(1, t + 3000, "FLUSH", variant(off, freq_word=tx.word_from_frequency(500.0)))
+    scenario.command(1, t + 6000, "COMMIT", e)
+    end1 = scenario.burst(1, e, t + 7500, blocks=2)
+    scenario.command(1, end1 + 1000, "COMMIT", off)
+    e2 = variant(e, freq_word=tx.word_from_frequency(centres[1] - 600))
+    scenario.command(1, end1 + 4000, "FLUSH", e2)
+    scenario.burst(1, e2, end1 + 5500, blocks=2, offset_hz=-600)
+    scenario.last_sample = max(scenario.last_sample, idle_flush + 2000)
+    freeze(scenario)
+
+    traced = model_run(scenario, 0, trace=True)
+    flush_b = scenarios.block_end_stamp(traced, 1, 1, 8, 8) + 100
+    scenario.command(0, flush_b, "FLUSH", b)
+    traced = model_run(scenario, 0, trace=True)
+    inside = scenarios.block_end_stamp(traced, 3, 1, 8, 8) + 50
+    if not scenarios.try_command(scenario, 0, inside, "COMMIT", c):
+        raise ScenarioError("the commit inside the fourth burst was not taken")
+    if not scenarios.try_command(scenario, 0, inside + 300, "FLUSH",
+                                 variant(a, rows=16, cols=16)):
+        raise ScenarioError("the flush in WAIT_IDLE was not taken")
+    scenario.command(0, idle_flush, "FLUSH", c)
+
+    # reads and refusals while an apply is open
+    base = CHANNEL_BASE
+    result1 = model_run(scenario, 1)
+    total = len(scenario.samples)
+    extra = []
+    for sample, active, state in ((commit_b, a, STATE_WAIT_IDLE), (flush_b, b, STATE_WAIT_INJECT),
+                                  (inside, b, STATE_WAIT_IDLE)):
+        fields = shadow.from_channel_set(active)
+        extra += [(sample, "R", base + REG_STATE, state_word(fields, state), 0),
+                  (sample, "W", base + 4 * shadow_word("FREQ"), 0x12345678, 1),
+                  (sample, "W", COMMAND, COMMIT_BIT, 1)]
+        if state == STATE_WAIT_INJECT:
+            extra.append((sample, "W", COMMAND, FLUSH_BIT, 1))
+        if not any(low <= sample <= high for low, high in busy_windows(result1, total)):
+            extra.append((sample, "R", APPLY_BUSY_LO, 1, 0))
+    frozen = shadow.to_words(shadow.from_channel_set(c))
+    extra.append((inside + 300, "R", base + 4 * shadow_word("FREQ"), frozen[1], 0))
+    extra.append((inside + 300, "R", base + 4 * shadow_word("SHAPE"), frozen[5], 0))
+    refusals = sum(1 for access in extra if access[2] == COMMAND)
+
+    def expect(results):
+        expect_causes(results, {0: [NORMAL, TRUNCATED, NORMAL, TRUNCATED, NORMAL],
+                                1: [NORMAL, NORMAL]})
+        scenarios.expect_payload(results, scenario, 0, [(0, 0, None), (1, 1, 1), (2, 2, None),
+                                                        (3, 3, 1), (4, 4, None)])
+        scenarios.expect_payload(results, scenario, 1, [(0, 0, None), (1, 1, None)])
+        r0, r1 = results[0], results[1]
+        if len(r0.parks) != 1 or len(r0.injections) != 5:
+            raise ScenarioError("channel 0 applies %d sets with %d parks"
+                                % (len(r0.injections), len(r0.parks)))
+        if r0.injections[3][0] != inside + 300 or r0.injections[3][1]["ROWS"] != 4:
+            raise ScenarioError("the flush in WAIT_IDLE did not apply the committed set")
+        if len(r1.injections) != 5 or len(r1.parks) != 1:
+            raise ScenarioError("channel 1 did not go through its five applies")
+
+    return [CheckedRun("", scenario, expect=expect, extra=extra, refused_commands=refusals)]
+
+
+def shadow_word(name):
+    return {"CTRL": 0, "FREQ": 1, "SHAPE": 5}[name]
+
+
+def flush_at_park(rng):
+    """A FLUSH one sample before, on and one sample after the sample at which a waiting
+    commit parks the channel, on channels 0, 1 and 2.
+
+    The commit comes inside a burst, so the channel parks on the first symbol after the
+    burst whose present is low, at n_p. The flush is accepted in WAIT_IDLE in all three
+    cases: the park report of n_p cannot reach control one sample later, because the symbol
+    stamped n_p leaves the channelizer's FIR after that sample has been accepted and then
+    crosses four more units. The flush then applies the committed set at its own n_c, and
+    the channel's next burst is compared bit-exactly. One sample after n_p the model cannot
+    take the commit (it reports the park first), so the model gets the flush alone, which
+    gives the same output because a parked channel in SEARCH detects nothing before the
+    flush. PARK_STAMP is not read for that channel, since the specification does not say
+    whether an ignored report updates it.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 9600, 9600])
+    sets = {}
+    for ch in range(3):
+        sets[ch] = scenario.channel_set(ch, 9600, centres[ch], -20.0, rows=8, cols=8,
+                                        max_blocks=3)
+        scenario.command(ch, 0, "COMMIT", sets[ch])
+        end = scenario.burst(ch, sets[ch], 1500 + 700 * ch, blocks=2)
+        scenario.burst(ch, variant(sets[ch], rows=4, cols=8), end + 6000, blocks=2)
+    freeze(scenario)
+
+    extra = []
+    hidden = {}
+    for ch, offset in ((0, -1), (1, 0), (2, 1)):
+        traced = model_run(scenario, ch, trace=True)
+        inside = scenarios.block_end_stamp(traced, 0, 1, 8, 8) + 40
+        committed = variant(sets[ch], rows=4, cols=8)
+        probe = copy.copy(scenario)
+        probe.commands = {k: list(v) for k, v in scenario.commands.items()}
+        probe.command(ch, inside, "COMMIT", committed)
+        parked = model_run(probe, ch)
+        if len(parked.parks) != 1:
+            raise ScenarioError("channel %d did not park" % ch)
+        n_p = parked.parks[0]
+        flush = n_p + offset
+        written = variant(sets[ch], rows=16, cols=16)
+        if offset < 1:
+            scenario.command(ch, inside, "COMMIT", committed)
+            scenario.command(ch, flush, "FLUSH", written)
+        else:
+            extra += host_command(inside, ch, "COMMIT", shadow.from_channel_set(committed), 0)
+            scenario.command(ch, flush, "FLUSH", committed)
+            hidden[ch] = flush
+        extra.append((flush, "R", CHANNEL_BASE + 0x80 * ch + REG_STATE,
+                      state_word(shadow.from_channel_set(sets[ch]), STATE_WAIT_INJECT), 0))
+
+    def expect(results):
+        for ch in range(3):
+            expect_causes(results, {ch: [NORMAL, NORMAL]})
+            scenarios.expect_payload(results, scenario, ch, [(0, 0, None), (1, 1, None)])
+            if results[ch].injections[-1][1]["ROWS"] != 4:
+                raise ScenarioError("channel %d did not apply the committed set" % ch)
+
+    def adjust(accesses, results):
+        kept = []
+        for sample, kind, address, data, error in accesses:
+            ch = (address - CHANNEL_BASE) // 0x80
+            if ch in hidden and address == CHANNEL_BASE + 0x80 * ch + REG_PARK:
+                continue
+            if (ch in hidden and sample == hidden[ch] and kind == "W"
+                    and address < CHANNEL_BASE + 0x80 * ch + 0x30):
+                error = 1
+            kept.append((sample, kind, address, data, error))
+        return kept
+
+    return [CheckedRun("", scenario, expect=expect, extra=extra, adjust=adjust)]
+
+
+def flush_traceback(rng):
+    """Flushes that meet the decoder's traceback of a 16 x 16 block, on four channels at
+    offsets of 0, 2, 4 and 8 samples after the block's last symbol. The blocks completed
+    before the flush are delivered, then one TRUNCATED end, and the next burst is clean."""
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600] * 4)
+    sets = {}
+    for ch in range(4):
+        sets[ch] = scenario.channel_set(ch, 9600, centres[ch], -20.0, rows=16, cols=16,
+                                        max_blocks=3)
+        scenario.command(ch, 0, "COMMIT", sets[ch])
+        end = scenario.burst(ch, sets[ch], 1500 + 400 * ch, blocks=3)
+        scenario.burst(ch, sets[ch], end + 3000, blocks=1)
+    freeze(scenario)
+    for ch, offset in enumerate((0, 2, 4, 8)):
+        traced = model_run(scenario, ch, trace=True)
+        scenario.command(ch, scenarios.block_end_stamp(traced, 0, 1, 16, 16) + offset, "FLUSH",
+                         sets[ch])
+
+    def expect(results):
+        for ch in range(4):
+            expect_causes(results, {ch: [TRUNCATED, NORMAL]})
+            scenarios.expect_payload(results, scenario, ch, [(0, 0, 1), (1, 1, None)])
+
+    return [CheckedRun("", scenario, expect=expect)]
+
+
+# ADMISSION
+
+POOL_PAGES = scenarios.POOL_PAGES
+BUDGETS = {"large": (48, 96), "small": (8, 16)}
+FULL_SPACING = 100     # S_min with the whole rate budget in use
+
+
+def shaped_for_quota(cs, quota):
+    """A variant of the set whose page quota is exactly quota."""
+    for max_blocks in range(1, 33):
+        for rows in range(1, 17):
+            for cols in range(1, 17):
+                if rows * cols < max(16, len(cs.postamble) + cs.post_win):
+                    continue
+                shaped = variant(cs, rows=rows, cols=cols, max_blocks=max_blocks)
+                if shadow.quota(shadow.from_channel_set(shaped)) == quota:
+                    return shaped
+    raise ScenarioError("no shape has a quota of %d pages" % quota)
+
+
+def inconsistent_sets(cs):
+    """Enabled sets that break one admission rule each."""
+    broken = []
+    words = shadow.to_words(shadow.from_channel_set(cs))
+    broken.append(("rate field 3", dict(RATE=3)))
+    for name, changes in (
+            ("R of 17", dict(rows=17, cols=1)), ("C of 0", dict(rows=16, cols=0)),
+            ("R x C of 15", dict(rows=15, cols=1)),
+            ("R x C below L_post + W", dict(rows=3, cols=6, postamble=tuple([1] * 18))),
+            ("L_sync of 7", dict(sync=tuple([2] * 7))), ("L_post of 33", None),
+            ("W of 5", dict(post_win=5)), ("MAX_BLOCKS of 0", dict(max_blocks=0)),
+            ("MAX_BLOCKS of 33", dict(max_blocks=33)), ("ACQ_STEP of 5", dict(acq_step=5)),
+            ("ACQ_STEP of 0", dict(acq_step=0)), ("N_TRACK of 0", dict(n_track=0)),
+            ("N_MAX below N_TRACK", dict(n_track=9, n_max=8)),
+            ("FADE_STEP of 0", dict(fade_step=0)), ("FADE_LIMIT of 0", dict(fade_limit=0)),
+            ("FADE_THR above DET_THR", dict(fade_thr=cs.det_thr + 1))):
+        if changes is None:
+            continue
+        broken.append((name, shadow.from_channel_set(variant(cs, **changes))))
+    # a length field above 32 cannot come from a pattern, so it is written as a field
+    post = dict(shadow.from_words(words))
+    post["POST_LEN"] = 33
+    broken.append(("L_post of 33", post))
+    rate = dict(shadow.from_words(words))
+    rate["RATE"] = 3
+    broken[0] = ("rate field 3", rate)
+    for name, fields in broken:
+        if shadow.refusal(fields) is None:
+            raise ScenarioError("the set with %s is not refused by the model" % name)
+    return broken
+
+
+def admission(build):
+    def builder(rng):
+        """Rate budget and page pool at their limits, and inconsistent sets.
+
+        Channels are enabled until the rate units reach the budget exactly, and one more
+        unit is refused, as is a rate change that needs one unit more. A disable frees a unit
+        for the refused channel. Quotas are then raised until the pages reach the pool
+        exactly, and one page more is refused. Every admission rule is broken once on a
+        disabled and once on the live channel 0, whose bursts must come out bit-identical
+        to the model, which never sees the refused commands. RATE_USED, PAGES_USED, STATE
+        and COMMIT_STAMP are read after the refusals. A disabled set that breaks the shape
+        rules is accepted.
+        """
+        num_ch, budget = BUDGETS[build]
+        pool = POOL_PAGES[build]
+        scenario = Scenario(rng, ebn0_db=25.0)
+        live = scenario.channel_set(0, 9600, 0.0, -20.0, rows=8, cols=8, max_blocks=2)
+        scenario.command(0, 0, "COMMIT", live)
+        end = scenario.burst(0, live, 1500, blocks=2)
+
+        # rate budget
+        rates = []
+        remaining = budget - 4
+        while remaining > 4:
+            rates.append(9600)
+            remaining -= 4
+        rates += {4: [2400, 2400, 4800], 3: [2400, 4800], 2: [2400, 2400], 1: [2400]}[remaining]
+        sets = {0: live}
+        t = 100
+        for ch, rate in enumerate(rates, start=1):
+            hertz = -250e3 + 500e3 * ch / num_ch
+            sets[ch] = scenario.channel_set(ch, rate, hertz, -20.0, fade_limit=40)
+            scenario.command(ch, t, "COMMIT", sets[ch])
+            t += 40
+        extra_ch = len(rates) + 1
+        spare_ch = extra_ch + 1
+        sets[extra_ch] = scenario.channel_set(extra_ch, 2400, 250e3, -20.0, fade_limit=40)
+        sets[spare_ch] = scenario.channel_set(spare_ch, 2400, 240e3, -20.0, fade_limit=40)
+        units = budget
+        pages = sum(shadow.quota(shadow.from_channel_set(sets[ch])) for ch in sets
+                    if ch <= len(rates))
+        extra = []
+        refused = [0]
+
+        def refuse(sample, ch, kind, fields):
+            extra.extend(host_command(sample, ch, kind, fields, 1))
+            refused[0] += 1
+
+        def totals(sample, rate_used, pages_used):
+            extra.extend([(sample, "R", RATE_USED, rate_used, 0),
+                          (sample, "R", PAGES_USED, pages_used, 0)])
+
+        t_refuse = t + channel_rx.RETIRE_MARGIN + 200
+        totals(t_refuse, units, pages)
+        refuse(t_refuse, extra_ch, "COMMIT", shadow.from_channel_set(sets[extra_ch]))
+        faster = rates.index(4800) + 1 if 4800 in rates else None
+        if faster is not None:
+            refuse(t_refuse, faster, "COMMIT",
+                   shadow.from_channel_set(variant(sets[faster], symbol_rate=9600, bank=2)))
+        for name, fields in inconsistent_sets(sets[extra_ch]):
+            refuse(t_refuse + 1, extra_ch, "COMMIT", fields)
+        for name, fields in inconsistent_sets(live)[::3]:
+            refuse(t_refuse + 2, 0, "COMMIT", fields)
+            refuse(t_refuse + 2, 0, "FLUSH", fields)
+        base = CHANNEL_BASE + 0x80 * extra_ch
+        extra.extend([(t_refuse + 3, "R", base + REG_STATE, 0, 0),
+                      (t_refuse + 3, "R", base + REG_COMMIT, 0, 0),
+                      (t_refuse + 3, "R", CHANNEL_BASE + REG_STATE,
+                       state_word(shadow.from_channel_set(live)), 0),
+                      (t_refuse + 3, "R", CHANNEL_BASE + REG_COMMIT, 0, 0)])
+        totals(t_refuse + 3, units, pages)
+
+        # a disabled set with a broken shape is taken
+        garbage = shadow.from_channel_set(variant(sets[spare_ch], enable=False, rows=2, cols=2))
+        scenario.commands.setdefault(spare_ch, []).append((t_refuse + 4, "COMMIT", garbage))
+
+        # a disable frees one unit for the refused channel
+        slow = rates.index(2400) + 1
+        scenario.command(slow, t_refuse + 50, "COMMIT", variant(sets[slow], enable=False))
+        second = scenario.burst(0, live, max(end + 2000, t_refuse + 8000), blocks=2)
+        freeze(scenario)
+        parked = model_run(scenario, slow)
+        if len(parked.injections) != 2:
+            raise ScenarioError("the disable of channel %d did not apply" % slow)
+        t = parked.injections[1][0] + channel_rx.RETIRE_MARGIN + 200
+        scenario.command(extra_ch, t, "COMMIT", sets[extra_ch])
+        pages += shadow.quota(shadow.from_channel_set(sets[extra_ch]))
+        pages -= shadow.quota(shadow.from_channel_set(sets[slow]))
+        t += 100
+
+        # page pool
+        need = pool - pages
+        raised = []
+        for ch in range(1, extra_ch + 1):
+            if ch == slow or need == 0:
+                continue
+            old = shadow.quota(shadow.from_channel_set(sets[ch]))
+            target = min(33, old + need)
+            sets[ch] = shaped_for_quota(sets[ch], target)
+            scenario.command(ch, t, "COMMIT", sets[ch])
+            raised.append(ch)
+            need -= target - old
+            t += 100
+        if need:
+            raise ScenarioError("the channels cannot fill the pool")
+        grown = next(ch for ch in raised[::-1]
+                     if shadow.quota(shadow.from_channel_set(sets[ch])) < 33)
+        bigger = shaped_for_quota(sets[grown],
+                                  shadow.quota(shadow.from_channel_set(sets[grown])) + 1)
+        t_full = t + 2500
+        totals(t_full, units, pool)
+        refuse(t_full, grown, "COMMIT", shadow.from_channel_set(bigger))
+        totals(t_full + 1, units, pool)
+        if t_full + 600 > second:
+            raise ScenarioError("the run ends before the pool test")
+
+        def expect(results):
+            expect_causes(results, {0: [NORMAL, NORMAL]})
+            for ch in raised:
+                if len(results[ch].injections) != 2:
+                    raise ScenarioError("channel %d did not take its larger quota" % ch)
+
+        run = CheckedRun("", scenario, expect=expect, extra=extra, refused_commands=refused[0])
+        run.spacing = FULL_SPACING
+        return [run]
+    return builder
+
+
+# COEFFICIENT BANKS
+
+def coef_banks(rng):
+    """Bank writes refused while a bank is locked and taken by the next apply once free.
+
+    Channel 0 moves from bank 2 to bank 5, which was loaded while free, back to bank 2, and
+    to bank 5 again after bank 5 was rewritten while free. Writes to bank 5 while channel 0
+    uses it are refused and read back unchanged. Channel 1's shadow set names bank 6
+    without a commit, which locks bank 6 until the set is written back. The model gives the
+    second load of bank 5 its own bank number above 7, which the shadow words drop.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 4800])
+    first = np.asarray(scenarios.BANKS[2], dtype=np.int64)
+    alternate = np.asarray(__import__("rdm_model.fixed.vectors", fromlist=["lowpass_taps"])
+                           .lowpass_taps(2), dtype=np.int64)
+    reloaded = (first * 7) // 8
+    banks = dict(BANKS)
+    banks[5] = alternate
+    banks[13] = reloaded
+
+    a = scenario.channel_set(0, 9600, centres[0], -20.0, rows=8, cols=8, max_blocks=2)
+    other = scenario.channel_set(1, 4800, centres[1], -20.0, rows=8, cols=8, max_blocks=2)
+    scenario.command(0, 0, "COMMIT", a)
+    scenario.command(1, 0, "COMMIT", other)
+    end = scenario.burst(0, a, 1500, blocks=2)
+    on_first = variant(a, bank=5)
+    t_first = end + 1000
+    scenario.command(0, t_first, "COMMIT", on_first)
+    end = scenario.burst(0, on_first, t_first + 1500, blocks=2)
+    t_back = end + 1000
+    scenario.command(0, t_back, "COMMIT", a)
+    end = scenario.burst(0, a, t_back + 1500, blocks=2)
+    t_reload = end + 1000
+    on_second = variant(a, bank=5)
+    t_second = t_reload + 500
+    scenario.command(0, t_second, "COMMIT", on_second)
+    n_c, kind, fields = scenario.commands[0][-1]
+    scenario.commands[0][-1] = (n_c, kind, dict(fields, BANK=13))
+    end = scenario.burst(0, on_second, t_second + 1500, blocks=2)
+    scenario.command(0, end + 1000, "COMMIT", a)
+    scenario.burst(1, other, 3000, blocks=1)
+    scenario.last_sample = max(scenario.last_sample, end + 4000)
+    freeze(scenario)
+
+    results = channel_rx.run(scenario.samples, commands_of(scenario, 0), banks, channel=0)
+    if len(results.injections) != 5:
+        raise ScenarioError("channel 0 did not take its five sets")
+    in_use = results.injections[1][0] + channel_rx.RETIRE_MARGIN + 100
+    freed = results.injections[2][0] + channel_rx.RETIRE_MARGIN + 100
+    if not in_use < t_back - 100 or not freed < t_reload - 100:
+        raise ScenarioError("the applies do not leave room for the bank accesses")
+
+    def tap(bank, t):
+        return COEF_BASE + 0x100 * bank + 4 * t
+
+    extra = []
+    for t in (0, 17, 63):
+        extra += [(in_use, "W", tap(5, t), int(reloaded[t]) & 0x3FFFF, 1),
+                  (in_use, "R", tap(5, t), int(alternate[t]) & 0xFFFFFFFF, 0)]
+    for t in range(64):
+        extra.append((t_reload, "W", tap(5, t), int(reloaded[t]) & 0x3FFFF, 0))
+    extra += [(t_reload, "R", tap(5, t), int(reloaded[t]) & 0xFFFFFFFF, 0) for t in (0, 31, 63)]
+
+    # a shadow set alone locks its bank
+    ctrl1 = CHANNEL_BASE + 0x80
+    own = shadow.to_words(shadow.from_channel_set(other))[0]
+    extra += [(freed, "W", ctrl1, (own & ~0x70) | (6 << 4), 0),
+              (freed, "W", tap(6, 5), 1234, 1),
+              (freed, "W", ctrl1, own, 0),
+              (freed, "W", tap(6, 5), 1234, 0),
+              (freed, "R", tap(6, 5), 1234, 0)]
+
+    def expect(results):
+        expect_causes(results, {0: [NORMAL] * 4, 1: [NORMAL]})
+        scenarios.expect_payload(results, scenario, 0, [(n, n, None) for n in range(4)])
+
+    def adjust(accesses, results):
+        kept = []
+        for sample, kind, address, data, error in accesses:
+            if COEF_BASE + 0x800 <= address < CHANNEL_BASE:
+                continue
+            if sample == 0 and COEF_BASE <= address < COEF_BASE + 0x800:
+                error = 0
+            kept.append((sample, kind, address, data, error))
+        return kept
+
+    run = CheckedRun("", scenario, expect=expect, extra=extra, adjust=adjust)
+    run.banks = banks
+    return [run]
+
+
+# STALLED SINK
+
+def stalled_sink(rng):
+    """TREADY held low over three maximum bursts of channel 0, whose quota holds one.
+
+    Channel 0's first burst waits in the pool, the next two are dropped whole, a commit is
+    applied, and the burst after the release carries the dropped flag. DROP_COUNT is read as
+    2 and cleared, QUOTA shows the pages held, and channel 1, whose burst fits its quota,
+    loses nothing. Samples arrive throughout, so no input overrun may be counted.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 9600])
+    a = scenario.channel_set(0, 9600, centres[0], -20.0, rows=16, cols=16, max_blocks=1,
+                             post_len=12)
+    other = scenario.channel_set(1, 9600, centres[1], -20.0, rows=8, cols=8, max_blocks=2)
+    scenario.command(0, 0, "COMMIT", a)
+    scenario.command(1, 0, "COMMIT", other)
+    end = 1500
+    for _ in range(3):
+        end = scenario.burst(0, a, end, blocks=1) + 800
+    moved = variant(a, freq_word=tx.word_from_frequency(centres[0] + 500))
+    t_commit = end + 200
+    scenario.command(0, t_commit, "COMMIT", moved)
+    release = t_commit + 2500
+    scenario.burst(0, moved, release + 1000, blocks=1, offset_hz=500)
+    end1 = scenario.burst(1, other, 4000, blocks=2)
+    scenario.burst(1, other, max(end1, release) + 2000, blocks=2)
+    freeze(scenario)
+
+    quota = shadow.quota(shadow.from_channel_set(a))
+    words = 1 + -(-(16 * 16 - 2) // 16)
+    pages = -(-words // 16)
+    if quota != pages + 1 or 2 * pages <= quota:
+        raise ScenarioError("the quota does not hold exactly one burst")
+    results = model_run(scenario, 0)
+    if len(results.close_stamps) != 4 or results.close_stamps[2] + 600 > t_commit:
+        raise ScenarioError("channel 0 does not close three bursts before the commit")
+    read_at = results.close_stamps[2] + 400
+    base = CHANNEL_BASE
+    extra = [(read_at, "R", DROP_COUNT, 2, 0),
+             (read_at, "W", DROP_COUNT, 0, 0),
+             (read_at, "R", DROP_COUNT, 0, 0),
+             (read_at, "R", base + REG_QUOTA, quota | (pages << 16), 0)]
+
+    def expect(results):
+        expect_causes(results, {0: [NORMAL, NORMAL], 1: [NORMAL, NORMAL]})
+        if not results[0].bursts[1][0][0] & out.DROPPED_BIT:
+            raise ScenarioError("the burst after the drops has no flag")
+
+    run = CheckedRun("", scenario, expect=expect, extra=extra, drops={0: [1, 2]},
+                     stalls=[(1000, "%ds" % (release - 1000))])
+    run.drops_at_end = 0
+    return [run]
+
+
+# LIVE SINK AT FULL LOAD
+
+def ready_full(rng):
+    """Every channel of the small build at its maximum burst, all starting together, with a
+    sink that is always ready: no burst may be dropped."""
+    rates = [9600, 9600, 4800, 4800, 2400, 2400, 2400, 2400]
+    shapes = {9600: (8, 8, 2), 4800: (4, 8, 2), 2400: (4, 4, 1)}
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan(rates)
+    for ch, (rate, hertz) in enumerate(zip(rates, centres)):
+        rows, cols, blocks = shapes[rate]
+        cs = scenario.channel_set(ch, rate, hertz, -28.0, rows=rows, cols=cols, max_blocks=blocks,
+                                  post_len=12, post_win=2)
+        scenario.command(ch, 0, "COMMIT", cs)
+        start = 1000 + 10 * sps(rate)
+        for _ in range(2):
+            start = scenario.burst(ch, cs, start, blocks=blocks) + 1200
+    freeze(scenario)
+    return [CheckedRun("", scenario,
+                       expect=lambda results: expect_all_normal(scenario, results))]
+
+
 CASES = {
     "reset_traffic": Case(reset_traffic, ("large", "small"), "ci"),
+    "commit_flush": Case(commit_flush, ("large", "small"), "ci"),
+    "flush_at_park": Case(flush_at_park, ("large", "small"), "ci"),
+    "flush_traceback": Case(flush_traceback, ("large", "small"), "ci"),
+    "admission_small": Case(admission("small"), ("small",), "ci"),
+    "coef_banks": Case(coef_banks, ("large", "small"), "ci"),
+    "stalled_sink": Case(stalled_sink, ("large", "small"), "ci"),
+    "ready_full": Case(ready_full, ("large", "small"), "ci", "+ready=100"),
+    "admission_large": Case(admission("large"), ("large",), "ci"),
 }
 
 
@@ -231,9 +947,11 @@ def write_case_run(directory, run, case):
     os.makedirs(directory, exist_ok=True)
     if isinstance(run, ResetRun):
         results = write_reset_run(directory, run, case)
+    elif isinstance(run, CheckedRun):
+        results = write_checked_run(directory, run, case, getattr(run, "banks", BANKS))
     else:
         results = scenarios.write_run(directory, run, case)
-    write_stalls(directory, getattr(run, "stalls", []))
+    write_stalls(directory, getattr(run, "stalls", None) or [])
     return results
 
 

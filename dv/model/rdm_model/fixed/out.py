@@ -57,3 +57,24 @@ def pack(channel, items):
     for item in items:
         packer.item(item)
     return packer.bursts
+
+
+DROPPED_BIT = 1 << 24
+
+
+def drop(bursts, lost):
+    """The bursts a sink receives when the bursts at the indices in lost are dropped.
+
+    A dropped burst leaves nothing, and the next burst of the channel that is kept carries
+    the dropped flag in its status word, across any number of applies.
+    """
+    kept = []
+    flag = 0
+    for index, burst in enumerate(bursts):
+        if index in lost:
+            flag = DROPPED_BIT
+            continue
+        status, user, last = burst[0]
+        kept.append([(status | flag, user, last)] + list(burst[1:]))
+        flag = 0
+    return kept
