@@ -203,17 +203,35 @@ Where requests meet
 -------------------
 
 APB serializes host accesses, so two host requests never meet. The cases below
-are a host access meeting an event of the datapath in the same cycle.
+are a host access meeting an event of the datapath in the same cycle. A
+command or shadow write is checked against the channel's apply state in the
+first cycle of its access phase and takes effect in the cycle PREADY is high.
+A park report is taken only in WAIT_IDLE, and a marker issues only in
+WAIT_INJECT.
 
 ==========================================  ====================================================
 requests                                    outcome
 ==========================================  ====================================================
 COMMAND and an accepted sample              the sample is n_c, the counter value in the
                                             cycle PREADY is high
+park report and a COMMIT of its channel     the commit is refused (the channel is not IDLE)
+                                            and the report is taken
+park report and an accepted FLUSH of its    the flush takes effect and the report is ignored;
+channel, in the cycle PREADY is high        one marker issues, at the flush's n_c
+park report and a refused FLUSH of its      the report is taken as if the access had not come
+channel
+park report earlier in the access phase     the report is taken, the channel goes to
+of a FLUSH of its channel                   WAIT_INJECT and the flush is refused
+park report and a shadow write to its       the write is refused (the channel is not IDLE)
+channel                                     and the report is taken
+park report and its own injection sample    the marker issues in the sweep of that sample;
+(n_p + D_APPLY accepted in the report       a report whose injection sample has already
+cycle)                                      passed sets INTERNAL_OVERFLOW and the marker
+                                            issues at the next sample
+park report and the marker slot of its      the channel is in WAIT_INJECT, so the report is
+channel                                     ignored and changes nothing
 COMMAND or shadow write and a marker        the access sees the state before the retirement
 retirement on the same channel              and is refused
-FLUSH in WAIT_IDLE and a park report        the flush is taken and the report ignored, also
-                                            when the report comes during the flush's access
 shadow write and a commit                   serialized by APB; the commit freezes the set
                                             written before it
 commit and flush on one channel             serialized; a flush after a commit is taken in

@@ -554,8 +554,27 @@ before it writes the shadow set of a channel again. A command or shadow
 write that comes earlier may be refused, and a refusal changes nothing.
 
 Shadow writes are refused outside IDLE. A commit is refused outside IDLE. A
-flush is refused in WAIT_INJECT and IN_FLIGHT. When a flush is accepted in
-WAIT_IDLE it replaces the commit and a later park report is ignored.
+flush is refused in WAIT_INJECT and IN_FLIGHT.
+
+A flush accepted in WAIT_IDLE replaces the waiting commit. It applies the set
+that the commit froze, which is the whole shadow set, because every shadow
+write since the commit has been refused. Its injection sample is its own n_c,
+and the park report that follows it is ignored. The flush is admitted again
+like any command, so a refused flush leaves the commit waiting.
+
+A command is checked against the channel's state in the first cycle of its
+access phase and takes effect in the cycle PREADY is high. Between the two,
+the only step a channel can take is from WAIT_IDLE on its park report, and a
+park report is taken as if no access were in progress:
+
+* A report taken before the completion cycle of a FLUSH of its channel moves
+  the channel to WAIT_INJECT, and the flush is refused.
+* A report in the completion cycle of an accepted FLUSH of its channel is
+  ignored. The flush takes effect and exactly one marker issues, at the
+  flush's n_c.
+* A report that meets a refused command is taken. A refusal changes nothing
+  but COMMIT_REFUSED.
+* A report for a channel that is not in WAIT_IDLE is ignored.
 
 Admission
 ~~~~~~~~~

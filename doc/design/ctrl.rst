@@ -134,8 +134,9 @@ Settled here
 
 * "The same cycle" for counter reads and clears, W1C clears and the bank
   lock check is the first access-phase cycle of the APB access.
-* A park report for a channel whose FLUSH is in its access phase is ignored,
-  and the flush is taken.
+* A park report is taken whenever its channel is in WAIT_IDLE, except in the
+  completion cycle of an accepted FLUSH of that channel. A FLUSH whose channel
+  took its report during the access is refused at completion.
 * A shadow set locks its bank from its first SH_CTRL write after reset,
   whether or not it enables the channel.
 * FALSE_ALARMS counts delivered bursts. A dropped burst is counted only in
