@@ -9,9 +9,7 @@ module rdm_ctrl #(
   input  logic                 psel,
   input  logic                 penable,
   input  logic                 pwrite,
-  // verilator lint_off UNUSEDSIGNAL
-  input  logic [15:0]          paddr,          // bits [1:0] are ignored
-  // verilator lint_on UNUSEDSIGNAL
+  input  logic [15:0]          paddr,
   input  logic [31:0]          pwdata,
   input  logic [3:0]           pstrb,
   // verilator lint_off UNUSEDSIGNAL
@@ -37,531 +35,37 @@ module rdm_ctrl #(
   localparam int unsigned IDX_W      = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int unsigned PAGE_CNT_W = 10;
   localparam int unsigned POOL_PAGES = POOL_WORDS / PAGE_WORDS;
-  localparam logic [31:0] BLOCK_ID   = 32'h5244_4D01;
 
-  // GLOBAL REGISTER WORDS
-  localparam logic [3:0] REG_ID         = 4'h0;
-  localparam logic [3:0] REG_BUILD      = 4'h1;
-  localparam logic [3:0] REG_IRQ_STATUS = 4'h2;
-  localparam logic [3:0] REG_IRQ_ENABLE = 4'h3;
-  localparam logic [3:0] REG_SAMPLES    = 4'h4;
-  localparam logic [3:0] REG_COMMAND    = 4'h5;
-  localparam logic [3:0] REG_RATE_USED  = 4'h6;
-  localparam logic [3:0] REG_PAGES_USED = 4'h7;
-  localparam logic [3:0] REG_DROPS      = 4'h8;
-  localparam logic [3:0] REG_OVERRUNS   = 4'h9;
-  localparam logic [3:0] REG_BUSY_LO    = 4'hA;
-  localparam logic [3:0] REG_BUSY_HI    = 4'hB;
+  rdm_ctrl_reg_if #(
+    .NUM_CH    (NUM_CH),
+    .PAGE_CNT_W(PAGE_CNT_W)
+  ) regs ();
 
-  // CHANNEL REGISTER WORDS
-  localparam logic [4:0] CH_STATE       = 5'h10;
-  localparam logic [4:0] CH_RESTART     = 5'h11;
-  localparam logic [4:0] CH_COMMIT      = 5'h12;
-  localparam logic [4:0] CH_PARK        = 5'h13;
-  localparam logic [4:0] CH_QUOTA       = 5'h14;
-  localparam logic [4:0] CH_BURSTS      = 5'h15;
-  localparam logic [4:0] CH_FALSE_ALARM = 5'h16;
-  localparam logic [4:0] CH_FADES       = 5'h17;
-
-  typedef enum logic [3:0] {
-    ST_IDLE,
-    ST_SHADOW,
-    ST_COEF,
-    ST_COUNT,
-    ST_STAMP,
-    ST_CMD_READ,
-    ST_CMD_SHAPE,
-    ST_CMD_QUOTA,
-    ST_CMD_SCAN,
-    ST_DONE
-  } apb_state_e;
-
-  // CONTROL STATE
-  apb_state_e             apb_state;
-  logic                   access;
-  logic [IRQ_W-1:0]       irq_status;
-  logic [IRQ_W-1:0]       irq_enable;
-  logic [31:0]            drop_count;
-  logic [31:0]            overrun_count;
-
-  // Sub-unit signals
-  apply_state_e           state        [NUM_CH];
-  logic [NUM_CH-1:0]      active_en;
-  rate_e                  active_rate  [NUM_CH];
-  logic [BANK_W-1:0]      active_bank  [NUM_CH];
-  logic [PAGE_CNT_W-1:0]  active_quota [NUM_CH];
-  logic [NUM_CH-1:0]      pend_en;
-  rate_e                  pend_rate    [NUM_CH];
-  logic [PAGE_CNT_W-1:0]  pend_quota   [NUM_CH];
-  logic [NUM_BANKS-1:0]   bank_locked;
-  logic [31:0]            sample_count;
-  logic                   apply_done;
-  logic                   late_report;
-  logic                   misorder;
-  logic [7:0]             rate_used;
-  logic [PAGE_CNT_W-1:0]  pages_used;
-  logic                   cand_start;
-  logic                   cand_done;
-  logic                   cand_ok;
-  logic [2:0]             cand_units;
-  logic [PAGE_CNT_W-1:0]  cand_quota;
-  logic [2:0]             count_overflow;
-  logic [PAGE_CNT_W-1:0]  held         [NUM_CH];
-
-  assign access = psel && penable && (apb_state == ST_IDLE);
-
-  // ADDRESS DECODE
-  typedef enum logic [2:0] {
-    AREA_NONE,
-    AREA_GLOBAL,
-    AREA_COEF,
-    AREA_SHADOW,
-    AREA_CHANNEL
-  } area_e;
-
-  area_e            area;
-  logic [3:0]       global_word;
-  logic [4:0]       channel_word;
-  logic [5:0]       channel_num;
-  logic [IDX_W-1:0] channel_idx;
-  logic [BANK_W-1:0] coef_bank;
-  logic [5:0]       coef_tap;
-
-  assign global_word  = paddr[5:2];
-  assign channel_word = paddr[6:2];
-  assign channel_num  = paddr[12:7];
-  assign channel_idx  = channel_num[IDX_W-1:0];
-  assign coef_bank    = paddr[10:8];
-  assign coef_tap     = paddr[7:2];
-
-  always_comb begin
-    area = AREA_NONE;
-    if (paddr[15:6] == '0 && global_word <= REG_BUSY_HI) begin
-      area = AREA_GLOBAL;
-    end else if (paddr[15:11] == 5'b00010) begin
-      area = AREA_COEF;
-    end else if (paddr[15:13] == 3'b010 && 32'(channel_num) < NUM_CH) begin
-      if (channel_word < 5'(SHADOW_WORDS - 4)) begin
-        area = AREA_SHADOW;
-      end else if (channel_word >= CH_STATE && channel_word <= CH_FADES) begin
-        area = AREA_CHANNEL;
-      end
-    end
-  end
-
-  // ACCESS CHECKS
-  logic write_ok_strobe;
-  logic read_only;
-  logic refused;
-  logic is_command;
-  logic cmd_commit;
-  logic cmd_flush;
-  logic [5:0] cmd_channel;
-  logic cmd_refused_now;
-  logic is_counter;
-
-  assign write_ok_strobe = (pstrb == 4'hF);
-  assign is_command      = (area == AREA_GLOBAL) && (global_word == REG_COMMAND) && pwrite;
-  assign cmd_channel     = pwdata[5:0];
-  assign cmd_commit      = pwdata[8];
-  assign cmd_flush       = pwdata[9];
-  assign is_counter      = (area == AREA_CHANNEL) && (channel_word inside {CH_BURSTS, CH_FALSE_ALARM, CH_FADES});
-
-  always_comb begin
-    read_only = 1'b0;
-    if (area == AREA_GLOBAL) begin
-      read_only = !(global_word inside {REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_COMMAND, REG_DROPS, REG_OVERRUNS});
-    end else if (area == AREA_CHANNEL) begin
-      read_only = !is_counter;
-    end
-  end
-
-  // Refused at once: everything but admission, which needs the shadow words and the scan.
-  always_comb begin
-    cmd_refused_now = 1'b0;
-    if (32'(cmd_channel) >= NUM_CH || cmd_commit == cmd_flush) begin
-      cmd_refused_now = 1'b1;
-    end else if (cmd_commit && state[cmd_channel[IDX_W-1:0]] != AP_IDLE) begin
-      cmd_refused_now = 1'b1;
-    end else if (cmd_flush && !(state[cmd_channel[IDX_W-1:0]] inside {AP_IDLE, AP_WAIT_IDLE})) begin
-      cmd_refused_now = 1'b1;
-    end
-  end
-
-  always_comb begin
-    refused = 1'b0;
-    if (area == AREA_NONE) begin
-      refused = 1'b1;
-    end else if (pwrite) begin
-      if (!write_ok_strobe || read_only) begin
-        refused = 1'b1;
-      end else if (area == AREA_SHADOW && state[channel_idx] != AP_IDLE) begin
-        refused = 1'b1;
-      end else if (area == AREA_COEF && bank_locked[coef_bank]) begin
-        refused = 1'b1;
-      end
-    end
-  end
-
-  // REQUEST REGISTERS
-  logic              req_write;
-  logic [31:0]       req_wdata;
-  logic [IDX_W-1:0]  req_ch;
-  logic [3:0]        req_word;
-  logic [BANK_W-1:0] req_bank;
-  logic [5:0]        req_tap;
-  logic              req_flush;
-  logic [1:0]        wait_count;
-  logic              done_error;
-  logic [31:0]       done_rdata;
-
-  always_ff @(posedge clk) begin
-    if (access) begin
-      req_write <= pwrite;
-      req_wdata <= pwdata;
-      req_ch    <= (area == AREA_GLOBAL) ? cmd_channel[IDX_W-1:0] : channel_idx;
-      req_word  <= channel_word[3:0];
-      req_bank  <= coef_bank;
-      req_tap   <= coef_tap;
-      req_flush <= cmd_flush;
-    end
-  end
-
-  // HOST PORTS OF THE SUB-UNITS
-  logic        host_req;
-  logic        host_gnt;
-  logic        host_rvalid;
-  logic [31:0] host_rdata;
-  logic [3:0]  host_word;
-  logic [2:0]  cmd_issued;
-  logic [2:0]  cmd_returned;
-  logic [31:0] cmd_words [6];   // DET_THR, FADE_THR, TIMING, SHAPE, SYNC_CFG, POST_CFG
-
-  logic        count_op;
-  logic        count_clear;
-  logic [1:0]  count_bank;
-  logic [31:0] count_rdata [3];
-  logic        stamp_read;
-  logic [31:0] stamp_rdata;
-
-  assign count_op    = access && !refused && is_counter;
-  assign count_clear = pwrite;
-  assign count_bank  = 2'(channel_word - CH_BURSTS);
-  assign stamp_read  = access && !refused && !pwrite && (area == AREA_CHANNEL) &&
-                       (channel_word inside {CH_RESTART, CH_COMMIT, CH_PARK});
-
-  always_comb begin
-    host_req  = 1'b0;
-    host_word = req_word;
-    if (apb_state == ST_SHADOW) begin
-      host_req = 1'b1;
-    end else if (apb_state == ST_CMD_READ && cmd_issued != 3'd6) begin
-      host_req  = 1'b1;
-      host_word = 4'(SH_DET_THR) + 4'(cmd_issued);
-    end
-  end
-
-  assign coef.req   = (apb_state == ST_COEF);
-  assign coef.write = req_write;
-  assign coef.bank  = req_bank;
-  assign coef.tap   = req_tap;
-  assign coef.wdata = req_wdata[COEF_W-1:0];
-
-  // SET CHECKS AND QUOTA
-  // Field positions follow the shadow register layout of the interface document.
-  logic [4:0]  rows;
-  logic [4:0]  cols;
-  logic [5:0]  max_blocks;
-  logic [5:0]  sync_len;
-  logic [5:0]  post_len;
-  logic [2:0]  post_win;
-  logic [11:0] fade_limit;
-  logic [2:0]  acq_step;
-  logic [7:0]  n_track;
-  logic [9:0]  n_max;
-  logic [5:0]  fade_step;
-  logic [9:0]  cells;         // R·C
-  logic [12:0] payload;       // MAX_BLOCKS·(R·C − 2), symbols
-  logic        set_ok;
-  logic        cand_enable;
-  rate_e       cand_rate;
-
-  assign cand_enable = pend_en[req_ch];
-  assign cand_rate   = pend_rate[req_ch];
-  assign rows        = cmd_words[3][4:0];
-  assign cols        = cmd_words[3][12:8];
-  assign max_blocks  = cmd_words[3][21:16];
-  assign sync_len    = cmd_words[4][5:0];
-  assign post_len    = cmd_words[5][5:0];
-  assign post_win    = cmd_words[5][18:16];
-  assign fade_limit  = cmd_words[5][31:20];
-  assign acq_step    = cmd_words[2][2:0];
-  assign n_track     = cmd_words[2][15:8];
-  assign n_max       = cmd_words[2][25:16];
-  assign fade_step   = cmd_words[2][31:26];
-
-  always_ff @(posedge clk) begin
-    if (apb_state == ST_CMD_SHAPE) begin
-      cells  <= 10'(rows) * 10'(cols);
-      set_ok <= (cand_rate != 2'd3) &&
-                (rows >= 5'd1) && (rows <= 5'd16) && (cols >= 5'd1) && (cols <= 5'd16) &&
-                (sync_len >= 6'd8) && (sync_len <= 6'd32) &&
-                (post_len >= 6'd8) && (post_len <= 6'd32) && (post_win <= 3'(POST_WIN_MAX)) &&
-                (max_blocks >= 6'd1) && (max_blocks <= 6'(MAX_BLOCKS_MAX)) &&
-                (acq_step >= 3'd1) && (acq_step <= 3'd4) && (n_track != '0) &&
-                (n_max >= 10'(n_track)) && (fade_step != '0) && (fade_limit != '0) &&
-                (cmd_words[1] <= cmd_words[0]);
-    end
-    if (apb_state == ST_CMD_QUOTA && wait_count == 2'd0) begin
-      payload <= 13'(max_blocks) * 13'(cells - 10'd2);
-      set_ok  <= set_ok && (cells >= 10'd16) && (cells >= 10'(post_len) + 10'(post_win));
-    end
-  end
-
-  logic [13:0] pool_words_needed;
-
-  assign pool_words_needed = 14'd1 + 14'((payload + 13'd15) >> 4);
-
-  always_ff @(posedge clk) begin
-    if (apb_state == ST_CMD_QUOTA && wait_count == 2'd1) begin
-      cand_quota <= cand_enable ? PAGE_CNT_W'(((pool_words_needed + 14'd15) >> 4) + 14'd1) : '0;
-      cand_units <= cand_enable ? 3'(rate_units(cand_rate)) : 3'd0;
-    end
-  end
-
-  assign cand_start = (apb_state == ST_CMD_QUOTA) && (wait_count == 2'd2);
-
-  // APB SEQUENCE
-  logic cmd_accept;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      apb_state    <= ST_IDLE;
-      wait_count   <= '0;
-      cmd_issued   <= '0;
-      cmd_returned <= '0;
-      cmd_accept   <= 1'b0;
-      done_error   <= 1'b0;
-      done_rdata   <= '0;
-    end else begin
-      case (apb_state)
-        ST_IDLE: begin
-          cmd_accept <= 1'b0;
-          wait_count <= '0;
-          if (access) begin
-            done_error <= refused;
-            done_rdata <= '0;
-            if (refused) begin
-              apb_state <= ST_DONE;
-            end else if (is_command) begin
-              done_error   <= cmd_refused_now;
-              cmd_issued   <= '0;
-              cmd_returned <= '0;
-              if (cmd_refused_now) begin
-                apb_state <= ST_DONE;
-              end else if (pend_en[cmd_channel[IDX_W-1:0]]) begin
-                apb_state <= ST_CMD_READ;
-              end else begin
-                apb_state <= ST_CMD_QUOTA;
-              end
-            end else if (area == AREA_SHADOW) begin
-              apb_state <= ST_SHADOW;
-            end else if (area == AREA_COEF) begin
-              apb_state <= ST_COEF;
-            end else if (is_counter) begin
-              apb_state <= ST_COUNT;
-            end else if (stamp_read) begin
-              apb_state <= ST_STAMP;
-            end else begin
-              done_rdata <= register_value();
-              apb_state  <= ST_DONE;
-            end
-          end
-        end
-
-        ST_SHADOW: begin
-          if (host_gnt && req_write) begin
-            apb_state <= ST_DONE;
-          end else if (host_rvalid) begin
-            done_rdata <= host_rdata;
-            apb_state  <= ST_DONE;
-          end
-        end
-
-        ST_COEF: begin
-          if (coef.ack) begin
-            done_rdata <= 32'(coef.rdata);
-            apb_state  <= ST_DONE;
-          end
-        end
-
-        ST_COUNT: begin
-          wait_count <= wait_count + 1'b1;
-          if (wait_count == 2'd2) begin
-            done_rdata <= req_write ? '0 : count_rdata[2'(req_word - 4'd5)];
-            apb_state  <= ST_DONE;
-          end
-        end
-
-        ST_STAMP: begin
-          done_rdata <= stamp_rdata;
-          apb_state  <= ST_DONE;
-        end
-
-        ST_CMD_READ: begin
-          if (host_gnt) begin
-            cmd_issued <= cmd_issued + 1'b1;
-          end
-          if (host_rvalid) begin
-            cmd_returned <= cmd_returned + 1'b1;
-            if (cmd_returned == 3'd5) begin
-              apb_state <= ST_CMD_SHAPE;
-            end
-          end
-        end
-
-        ST_CMD_SHAPE: begin
-          apb_state <= ST_CMD_QUOTA;
-        end
-
-        ST_CMD_QUOTA: begin
-          wait_count <= wait_count + 1'b1;
-          if (wait_count == 2'd2) begin
-            apb_state <= ST_CMD_SCAN;
-          end
-        end
-
-        ST_CMD_SCAN: begin
-          if (cand_done) begin
-            cmd_accept <= cand_ok && (set_ok || !cand_enable);
-            done_error <= !(cand_ok && (set_ok || !cand_enable));
-            apb_state  <= ST_DONE;
-          end
-        end
-
-        default: begin
-          cmd_accept <= 1'b0;
-          apb_state  <= ST_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // The words of a command arrive in request order.
-  always_ff @(posedge clk) begin
-    if (apb_state == ST_CMD_READ && host_rvalid) begin
-      cmd_words[cmd_returned] <= host_rdata;
-    end
-  end
-
-  assign pready  = (apb_state == ST_DONE);
-  assign pslverr = pready && done_error;
-  assign prdata  = pready ? done_rdata : '0;
-
-  // REGISTER READ DATA
-  logic [NUM_CH-1:0] busy;
-  logic [63:0]       busy_wide;
-
-  always_comb begin
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      busy[ch] = (state[ch] != AP_IDLE);
-    end
-  end
-
-  assign busy_wide = 64'(busy);
-
-  function automatic logic [31:0] register_value();
-    logic [31:0] value;
-    value = '0;
-    if (area == AREA_GLOBAL) begin
-      case (global_word)
-        REG_ID:         value = BLOCK_ID;
-        REG_BUILD:      value = {16'(POOL_PAGES), 8'(RATE_BUDGET), 8'(NUM_CH)};
-        REG_IRQ_STATUS: value = 32'(irq_status);
-        REG_IRQ_ENABLE: value = 32'(irq_enable);
-        REG_SAMPLES:    value = sample_count;
-        REG_RATE_USED:  value = 32'(rate_used);
-        REG_PAGES_USED: value = 32'(pages_used);
-        REG_DROPS:      value = drop_count;
-        REG_OVERRUNS:   value = overrun_count;
-        REG_BUSY_LO:    value = busy_wide[31:0];
-        REG_BUSY_HI:    value = busy_wide[63:32];
-        default:        value = '0;
-      endcase
-    end else if (channel_word == CH_STATE) begin
-      value = {21'd0, active_bank[channel_idx], 1'b0, active_rate[channel_idx], active_en[channel_idx],
-               2'd0, state[channel_idx]};
-    end else if (channel_word == CH_QUOTA) begin
-      value = {6'd0, held[channel_idx], 6'd0, active_quota[channel_idx]};
-    end
-    return value;
-  endfunction
-
-  // GLOBAL COUNTERS AND INTERRUPT
-  // A clear in the same cycle as an event leaves 1, and a read returns the count before the event.
-  logic             is_command_done;
-  logic             global_write;
-  logic             clear_drops;
-  logic             clear_overruns;
-  logic [IRQ_W-1:0] irq_set;
-  logic [IRQ_W-1:0] irq_clear;
-  logic [IRQ_W-1:0] irq_status_next;
-  logic [IRQ_W-1:0] irq_enable_next;
-  logic             refuse_event;
-
-  assign global_write    = access && !refused && pwrite && (area == AREA_GLOBAL);
-  assign clear_drops     = global_write && (global_word == REG_DROPS);
-  assign clear_overruns  = global_write && (global_word == REG_OVERRUNS);
-  assign irq_clear       = (global_write && global_word == REG_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : '0;
-  assign refuse_event    = (apb_state == ST_DONE) && is_command_done && done_error;
-  assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
-  assign irq_enable_next = (global_write && global_word == REG_IRQ_ENABLE) ? pwdata[IRQ_W-1:0] : irq_enable;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      is_command_done <= 1'b0;
-    end else if (access) begin
-      is_command_done <= is_command && !refused;
-    end
-  end
-
-  always_comb begin
-    irq_set                        = '0;
-    irq_set[IRQ_APPLY_DONE]        = apply_done;
-    irq_set[IRQ_COMMIT_REFUSED]    = refuse_event;
-    irq_set[IRQ_BURST_DROPPED]     = outc.drop_valid;
-    irq_set[IRQ_INPUT_OVERRUN]     = sched.overrun;
-    irq_set[IRQ_INTERNAL_OVERFLOW] = late_report || misorder || (count_overflow != '0) ||
-                                     (unit_overflow != '0);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status    <= '0;
-      irq_enable    <= '0;
-      irq           <= 1'b0;
-    end else begin
-      irq_status    <= irq_status_next;
-      irq_enable    <= irq_enable_next;
-      irq           <= (irq_status_next & irq_enable_next) != '0;
-    end
-  end
-
-  rdm_ctrl_counter u_drop_count (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear_drops),
-    .event_valid(outc.drop_valid),
-    .count      (drop_count)
+  // REGISTER BLOCK
+  rdm_ctrl_regs #(
+    .NUM_CH     (NUM_CH),
+    .RATE_BUDGET(RATE_BUDGET),
+    .POOL_WORDS (POOL_WORDS),
+    .PAGE_CNT_W (PAGE_CNT_W)
+  ) u_regs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (psel),
+    .penable(penable),
+    .pwrite (pwrite),
+    .paddr  (paddr),
+    .pwdata (pwdata),
+    .pstrb  (pstrb),
+    .prdata (prdata),
+    .pready (pready),
+    .pslverr(pslverr),
+    .irq    (irq),
+    .coef   (coef),
+    .core   (regs)
   );
 
-  rdm_ctrl_counter u_overrun_count (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear_overruns),
-    .event_valid(sched.overrun),
-    .count      (overrun_count)
-  );
+  // SAMPLE COUNTER
+  logic [31:0] sample_count;
 
   rdm_ctrl_counter u_sample_count (
     .clk        (clk),
@@ -571,13 +75,9 @@ module rdm_ctrl #(
     .count      (sample_count)
   );
 
-  // SUB-UNITS
-  logic             cmd_done;
-  logic             shadow_write;
+  assign regs.sample_count = sample_count;
 
-  assign cmd_done     = (apb_state == ST_DONE) && cmd_accept;
-  assign shadow_write = (apb_state == ST_SHADOW) && req_write && host_gnt;
-
+  // SHADOW STORE
   rdm_ctrl_shadow #(
     .NUM_CH(NUM_CH)
   ) u_shadow (
@@ -586,60 +86,71 @@ module rdm_ctrl #(
     .shadow_pwr (shadow_pwr),
     .shadow_tim (shadow_tim),
     .shadow_frm (shadow_frm),
-    .host_req   (host_req),
-    .host_write (req_write && apb_state == ST_SHADOW),
-    .host_ch    (req_ch),
-    .host_word  (host_word),
-    .host_wdata (req_wdata),
-    .host_gnt   (host_gnt),
-    .host_rvalid(host_rvalid),
-    .host_rdata (host_rdata)
+    .host_req   (regs.host_req),
+    .host_write (regs.host_write),
+    .host_ch    (regs.host_ch),
+    .host_word  (regs.host_word),
+    .host_wdata (regs.host_wdata),
+    .host_gnt   (regs.host_gnt),
+    .host_rvalid(regs.host_rvalid),
+    .host_rdata (regs.host_rdata)
   );
+
+  // APPLY HANDSHAKE
+  apply_state_e           state        [NUM_CH];
+  logic [PAGE_CNT_W-1:0]  pend_quota   [NUM_CH];
+  logic [PAGE_CNT_W-1:0]  active_quota [NUM_CH];
+  logic                   late_report;
+  logic                   misorder;
 
   rdm_ctrl_apply #(
     .NUM_CH    (NUM_CH),
     .PAGE_CNT_W(PAGE_CNT_W)
   ) u_apply (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .sched          (sched),
-    .park           (park),
-    .cmd_valid      (cmd_done),
-    .cmd_ch         (req_ch),
-    .cmd_flush      (req_flush),
-    .cmd_quota      (cand_quota),
-    .report_block   (apb_state != ST_IDLE && is_command_done && req_flush),
-    .report_block_ch(req_ch),
-    .ctrl_write     (shadow_write && req_word == 4'(SH_CTRL)),
-    .freq_write     (shadow_write && req_word == 4'(SH_FREQ)),
-    .write_ch       (req_ch),
-    .write_data     (req_wdata),
-    .retire_valid   (outc.retire_valid),
-    .retire_ch      (outc.retire_ch[IDX_W-1:0]),
-    .stamp_read     (stamp_read),
-    .stamp_ch       (channel_idx),
-    .stamp_sel      (2'(channel_word - CH_RESTART)),
-    .stamp_rdata    (stamp_rdata),
-    .state          (state),
-    .active_en      (active_en),
-    .active_rate    (active_rate),
-    .active_bank    (active_bank),
-    .active_quota   (active_quota),
-    .pend_en        (pend_en),
-    .pend_rate      (pend_rate),
-    .pend_quota     (pend_quota),
-    .bank_locked    (bank_locked),
-    .sample_count   (sample_count),
-    .apply_done     (apply_done),
-    .late_report    (late_report),
-    .misorder       (misorder)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sched       (sched),
+    .park        (park),
+    .cmd_valid   (regs.cmd_valid),
+    .cmd_ch      (regs.cmd_ch),
+    .cmd_flush   (regs.cmd_flush),
+    .cmd_quota   (regs.cand_quota),
+    .report_taken(regs.report_taken),
+    .ctrl_write  (regs.ctrl_write),
+    .freq_write  (regs.freq_write),
+    .write_ch    (regs.host_ch),
+    .write_data  (regs.host_wdata),
+    .retire_valid(outc.retire_valid),
+    .retire_ch   (outc.retire_ch[IDX_W-1:0]),
+    .stamp_read  (regs.stamp_read),
+    .stamp_ch    (regs.stamp_ch),
+    .stamp_sel   (regs.stamp_sel),
+    .stamp_rdata (regs.stamp_rdata),
+    .state       (state),
+    .active_en   (regs.active_en),
+    .active_rate (regs.active_rate),
+    .active_bank (regs.active_bank),
+    .active_quota(active_quota),
+    .pend_en     (regs.pend_en),
+    .pend_rate   (regs.pend_rate),
+    .pend_quota  (pend_quota),
+    .bank_locked (regs.bank_locked),
+    .sample_count(sample_count),
+    .apply_done  (regs.apply_done),
+    .late_report (late_report),
+    .misorder    (misorder)
   );
 
-  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_quota
-    assign outc.quota[ch] = active_quota[ch];
-    assign held[ch]       = outc.held[ch];
+  assign regs.report_ch = park.report_ch[IDX_W-1:0];
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_status
+    assign regs.state[ch]        = state[ch];
+    assign regs.active_quota[ch] = active_quota[ch];
+    assign regs.held[ch]         = outc.held[ch];
+    assign outc.quota[ch]        = active_quota[ch];
   end
 
+  // ADMISSION
   rdm_ctrl_admit #(
     .NUM_CH     (NUM_CH),
     .RATE_BUDGET(RATE_BUDGET),
@@ -649,26 +160,27 @@ module rdm_ctrl #(
     .clk         (clk),
     .rst_n       (rst_n),
     .state       (state),
-    .active_en   (active_en),
-    .active_rate (active_rate),
+    .active_en   (regs.active_en),
+    .active_rate (regs.active_rate),
     .active_quota(active_quota),
-    .pend_en     (pend_en),
-    .pend_rate   (pend_rate),
+    .pend_en     (regs.pend_en),
+    .pend_rate   (regs.pend_rate),
     .pend_quota  (pend_quota),
-    .held        (held),
-    .cand_start  (cand_start),
-    .cand_ch     (req_ch),
-    .cand_units  (cand_units),
-    .cand_quota  (cand_quota),
-    .cand_done   (cand_done),
-    .cand_ok     (cand_ok),
-    .rate_used   (rate_used),
-    .pages_used  (pages_used)
+    .held        (regs.held),
+    .cand_start  (regs.cand_start),
+    .cand_ch     (regs.cmd_ch),
+    .cand_units  (regs.cand_units),
+    .cand_quota  (regs.cand_quota),
+    .cand_done   (regs.cand_done),
+    .cand_ok     (regs.cand_ok),
+    .rate_used   (regs.rate_used),
+    .pages_used  (regs.pages_used)
   );
 
   // PER-CHANNEL COUNTERS
   logic [2:0]       count_event;
   logic [IDX_W-1:0] count_event_ch [3];
+  logic [2:0]       count_overflow;
 
   assign count_event[0]    = outc.deliver_valid;
   assign count_event[1]    = outc.deliver_valid && (outc.deliver_cause inside {END_NO_POSTAMBLE, END_LOST});
@@ -685,12 +197,17 @@ module rdm_ctrl #(
       .rst_n      (rst_n),
       .event_valid(count_event[bank]),
       .event_ch   (count_event_ch[bank]),
-      .op_valid   (count_op && count_bank == 2'(bank)),
-      .op_clear   (count_clear),
-      .op_ch      (channel_idx),
-      .op_rdata   (count_rdata[bank]),
+      .op_valid   (regs.count_op[bank]),
+      .op_clear   (regs.count_clear),
+      .op_ch      (regs.count_ch),
+      .op_rdata   (regs.count_rdata[bank]),
       .overflow   (count_overflow[bank])
     );
   end
+
+  // INTERRUPT CAUSES
+  assign regs.drop_event     = outc.drop_valid;
+  assign regs.overrun_event  = sched.overrun;
+  assign regs.internal_event = late_report || misorder || (count_overflow != '0) || (unit_overflow != '0);
 
 endmodule

@@ -14,8 +14,7 @@ module rdm_ctrl_apply #(
   input  logic [IDX_W-1:0]               cmd_ch,
   input  logic                           cmd_flush,
   input  logic [PAGE_CNT_W-1:0]          cmd_quota,
-  input  logic                           report_block,    // a FLUSH of this channel is in progress
-  input  logic [IDX_W-1:0]               report_block_ch,
+  output logic                           report_taken,
 
   // shadow words that the channelizer and the bank lock need
   input  logic                           ctrl_write,
@@ -72,13 +71,13 @@ module rdm_ctrl_apply #(
   logic [IDX_W-1:0]   report_ch;
   logic [STAMP_W-1:0] report_dist;
   logic               report_late;
-  logic               report_taken;
+  logic               report_flushed;  // an accepted FLUSH of the channel completes now
 
-  assign report_ch    = park.report_ch[IDX_W-1:0];
-  assign report_dist  = park.report_stamp + STAMP_W'(D_APPLY) - sample_count[STAMP_W-1:0];
-  assign report_late  = report_dist[STAMP_W-1];
-  assign report_taken = park.report_valid && (state[report_ch] == AP_WAIT_IDLE) &&
-                        !(report_block && report_block_ch == report_ch);
+  assign report_ch      = park.report_ch[IDX_W-1:0];
+  assign report_dist    = park.report_stamp + STAMP_W'(D_APPLY) - sample_count[STAMP_W-1:0];
+  assign report_late    = report_dist[STAMP_W-1];
+  assign report_flushed = cmd_valid && cmd_flush && (cmd_ch == report_ch);
+  assign report_taken   = park.report_valid && (state[report_ch] == AP_WAIT_IDLE) && !report_flushed;
 
   // PER-CHANNEL HANDSHAKE
   logic [NUM_CH-1:0] flush_pending;
