@@ -14,8 +14,10 @@ sys.path.insert(0, HERE)
 from rdm_model import tx  # noqa: E402
 from rdm_model.channel import DeepFade  # noqa: E402
 from rdm_model.fixed import channel_rx, shadow  # noqa: E402
-from rdm_model.fixed.counters import (BURST_COUNT, CHANNEL_COUNTERS, FADE_ONSETS,  # noqa: E402
-                                      FALSE_ALARMS, Counters, stalled_drops)
+from rdm_model.fixed.out import drop as drop_bursts  # noqa: E402
+from rdm_model.fixed.counters import (BURST_COUNT, CHANNEL_COUNTERS, DROP_COUNT,  # noqa: E402
+                                      FADE_ONSETS, FALSE_ALARMS, OVERRUN_COUNT, Counters,
+                                      stalled_drops)
 from rdm_model.fixed.frm import LOST, NO_POSTAMBLE, NORMAL, TRUNCATED  # noqa: E402
 from rdm_model.fixed.vectors import SETTLE, Scenario, write_lines, write_top  # noqa: E402
 from reconfig import host_setup, segment  # noqa: E402
@@ -60,15 +62,11 @@ IRQ_COMMIT_REFUSED = reg("IRQ_COMMIT_REFUSED")
 IRQ_BURST_DROPPED = reg("IRQ_BURST_DROPPED")
 IRQ_INPUT_OVERRUN = reg("IRQ_INPUT_OVERRUN")
 IRQ_INTERNAL_OVERFLOW = reg("IRQ_INTERNAL_OVERFLOW")
-COUNTER_NAMES = {BURST_COUNT: "CH_BURST_COUNT", FALSE_ALARMS: "CH_FALSE_ALARMS",
-                 FADE_ONSETS: "CH_FADE_ONSETS"}
 
 
 def counter_address(key):
-    ch, register = key
-    if ch is None:
-        return register
-    return channel_reg(ch, COUNTER_NAMES[register])
+    ch, name = key
+    return reg(name) if ch is None else channel_reg(ch, "CH_" + name)
 
 
 # HOST ACCESSES
@@ -122,8 +120,8 @@ class Plan:
 
 
 def counter_keys(channels):
-    return [(ch, register) for ch in channels for register in CHANNEL_COUNTERS] + \
-        [(None, reg("DROP_COUNT")), (None, reg("OVERRUN_COUNT"))]
+    return [(ch, name) for ch in channels for name in CHANNEL_COUNTERS] + \
+        [(None, DROP_COUNT), (None, OVERRUN_COUNT)]
 
 
 def save(directory, plan, base=(), spacing_cycles=None):
@@ -161,10 +159,7 @@ def model_accesses(directory, keep_counters=False):
     accesses = read_accesses(os.path.join(directory, "apb.txt"))
     if keep_counters:
         return accesses
-    drop = set()
-    for ch in range(64):
-        for register in CHANNEL_COUNTERS:
-            drop.add(channel_reg(ch, COUNTER_NAMES[register]))
+    drop = {counter_address((ch, name)) for ch in range(64) for name in CHANNEL_COUNTERS}
     return [a for a in accesses if not (a[1] == "R" and a[2] in drop)]
 
 
@@ -352,8 +347,8 @@ def traffic(rng, build, directory):
         plan.status(sample, IRQ_APPLY_DONE)
         plan.read(sample, reg("SAMPLE_COUNT"), sample)
         if sample == points[0]:
-            plan.clear(sample, model, (None, reg("DROP_COUNT")), 0xFFFFFFFF)
-            plan.clear(sample, model, (None, reg("OVERRUN_COUNT")), 0x12345678)
+            plan.clear(sample, model, (None, DROP_COUNT), 0xFFFFFFFF)
+            plan.clear(sample, model, (None, OVERRUN_COUNT), 0x12345678)
         elif clears and sample != last and model.value(clears[0][0], sample):
             key, data = clears.pop(0)
             plan.clear(sample, model, key, data)
@@ -398,16 +393,7 @@ def drops(rng, build, directory):
     dropped = stalled_drops(results, quotas, release, OUTPUT_QUEUE_WORDS)
     for ch, result in results.items():
         model.add_channel(ch, result, dropped=dropped[ch])
-        bursts = []
-        for n, burst in enumerate(result.bursts):
-            if n in dropped[ch]:
-                continue
-            burst = list(burst)
-            if n - 1 in dropped[ch]:
-                data, user, last_word = burst[0]
-                burst[0] = (data | reg("STATUS_DROPPED"), user, last_word)
-            bursts.append(burst)
-        write_expected(directory, ch, bursts)
+        write_expected(directory, ch, drop_bursts(result.bursts, dropped[ch]))
     if dropped != {1: {2, 3}, 5: {1}}:
         raise ScenarioError("the stall drops %r, built for 1: {2, 3}, 5: {1}" % dropped)
 
@@ -422,7 +408,7 @@ def drops(rng, build, directory):
         raise ScenarioError("a quiet point is missing around the drops")
 
     plan = Plan(build)
-    drop_key = (None, reg("DROP_COUNT"))
+    drop_key = (None, DROP_COUNT)
     plan.write(0, reg("IRQ_ENABLE"), IRQ_BURST_DROPPED)
     plan.status(before[0], IRQ_APPLY_DONE, pin=0)
 
@@ -451,8 +437,78 @@ def drops(rng, build, directory):
         plan.counters(sample, model, counter_keys([1, 5]))
         plan.status(sample, IRQ_APPLY_DONE | IRQ_BURST_DROPPED, pin=0)
 
-    with open(os.path.join(directory, "stall.txt"), "w") as out:
-        out.write("# from_sample length\n0 %ds\n" % release)
+    with open(os.path.join(directory, "stall.txt"), "w") as stalls:
+        stalls.write("# from_sample length\n0 %ds\n" % release)
+    save(directory, plan, model_accesses(directory), spacing(scenario, build))
+
+
+# EVENTS OF SEVERAL CHANNELS IN CONSECUTIVE CYCLES
+
+def aligned(rng, build, directory):
+    """Three channels on one carrier with one set, restarted on one sample, so that every
+    counter event comes in consecutive slots of the same sweep.
+
+    The channel plan is no legal one, but the datapath of each channel is still exact. The
+    sink is stalled from the start. The output queue takes the first bursts, the next ones
+    wait in the pool, and the last burst before the release is dropped at OPEN on every
+    channel.
+    """
+    channels = (0, 3, 7)
+    release = 34000
+    scenario = Scenario(rng, ebn0_db=25.0)
+    cs = scenario.channel_set(channels[0], 9600, 30000.0, -20.0, rows=4, cols=4, post_len=12,
+                              post_win=4, max_blocks=1, fade_limit=24)
+    for ch in channels[1:]:
+        scenario.channel_set(ch, 9600, 30000.0, -20.0)
+    for ch in channels:
+        scenario.command(ch, 0, "COMMIT", cs)
+    wrong_post = variant(cs, postamble=tx.random_word(rng, 12))
+    sent = [(1500, cs, ()), (8000, wrong_post, ()), (14500, cs, [DeepFade(50, 12, 30.0)]),
+            (21000, cs, ()), (27500, cs, ()), (36000, cs, ())]
+    for start, shape, fades in sent:
+        scenario.burst(channels[0], shape, start, blocks=1, deep_fades=fades)
+    freeze(scenario)
+
+    results = write_top(directory, scenario, BANKS)
+    causes = [NORMAL, NO_POSTAMBLE, NORMAL, NORMAL, NORMAL, NORMAL]
+    expect_causes(results, {ch: causes for ch in channels})
+    first = results[channels[0]]
+    for ch in channels:
+        if (results[ch].close_stamps != first.close_stamps
+                or results[ch].onset_stamps != first.onset_stamps):
+            raise ScenarioError("channel %d is not aligned with channel %d" % (ch, channels[0]))
+    if not any(first.open_stamps[2] <= s <= first.close_stamps[2] for s in first.onset_stamps):
+        raise ScenarioError("the deep fade gave no fade onset")
+    quotas = {ch: shadow.quota(shadow.from_channel_set(cs)) for ch in channels}
+    dropped = stalled_drops(results, quotas, release, OUTPUT_QUEUE_WORDS)
+    if not all(4 in dropped[ch] for ch in channels):
+        raise ScenarioError("the stall drops %r, built for burst 4 on every channel" % dropped)
+    model = Counters()
+    for ch in channels:
+        model.add_channel(ch, results[ch], dropped=dropped[ch])
+        write_expected(directory, ch, drop_bursts(results[ch].bursts, dropped[ch]))
+    with open(os.path.join(directory, "stall.txt"), "w") as stalls:
+        stalls.write("# from_sample length\n0 %ds\n" % release)
+
+    last = len(scenario.samples) - 1
+    points = quiet_points(model, 1000, last - SETTLE) + [last]
+    stalled = [p for p in points if p < release - 1000]
+    after = [p for p in points if p > release + SETTLE]
+    if len(stalled) < 4 or not after:
+        raise ScenarioError("too few quiet points")
+    plan = Plan(build)
+    keys = [(ch, name) for ch in channels for name in (FALSE_ALARMS, FADE_ONSETS)]
+    drop_key = (None, DROP_COUNT)
+    for sample in stalled:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, keys + [drop_key])
+    for sample in after:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, counter_keys(channels))
+        plan.status(sample, IRQ_APPLY_DONE | IRQ_BURST_DROPPED)
+        if sample != last:
+            for ch in channels:
+                plan.clear(sample, model, (ch, BURST_COUNT), 0xFFFFFFFF)
     save(directory, plan, model_accesses(directory), spacing(scenario, build))
 
 
@@ -619,6 +675,7 @@ CASES = {
     "traffic": Case(traffic),
     "drop": Case(drops),
     "overrun": Case(overrun),
+    "aligned": Case(aligned),
     "reset_traffic": Case(reset_traffic),
 }
 

@@ -3,12 +3,12 @@ from .frm import LOST, NO_POSTAMBLE
 WIDTH = 32
 MASK = (1 << WIDTH) - 1
 
-# Register offsets: per channel from the channel base, global from 0
-BURST_COUNT = 0x54
-FALSE_ALARMS = 0x58
-FADE_ONSETS = 0x5C
-DROP_COUNT = 0x20
-OVERRUN_COUNT = 0x24
+# Counters by register name, per channel and global
+BURST_COUNT = "BURST_COUNT"
+FALSE_ALARMS = "FALSE_ALARMS"
+FADE_ONSETS = "FADE_ONSETS"
+DROP_COUNT = "DROP_COUNT"
+OVERRUN_COUNT = "OVERRUN_COUNT"
 CHANNEL_COUNTERS = (BURST_COUNT, FALSE_ALARMS, FADE_ONSETS)
 
 
@@ -24,9 +24,9 @@ class Counters:
     """
 
     def __init__(self):
-        self.events = {}      # (channel or None, offset): sorted stamps
+        self.events = {}      # (channel or None, counter): sorted stamps
         self.busy = []        # (first, last) samples of every burst, open to closed
-        self.marks = {}       # (channel or None, offset): samples of clears
+        self.marks = {}       # (channel or None, counter): samples of clears
         self.resets = []
 
     def add_channel(self, channel, result, dropped=(), shift=0, cut=None):
