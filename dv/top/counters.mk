@@ -1,5 +1,5 @@
 COUNTERS_DIR := $(TOP_DIR)/counters
-COUNTERS_CI  := reset_values irq traffic drop overrun aligned reset_traffic
+COUNTERS_CI  := reset_values irq traffic drop overrun aligned stalled_alarms reset_traffic
 
 ifneq ($(TOP_F),)
 

@@ -496,12 +496,12 @@ def aligned(rng, build, directory):
     after = [p for p in points if p > release + SETTLE]
     if len(stalled) < 4 or not after:
         raise ScenarioError("too few quiet points")
+    # FALSE_ALARMS waits for the release, because the stalled case below owns that question
     plan = Plan(build)
-    keys = [(ch, name) for ch in channels for name in (FALSE_ALARMS, FADE_ONSETS)]
-    drop_key = (None, DROP_COUNT)
+    keys = [(ch, FADE_ONSETS) for ch in channels] + [(None, DROP_COUNT)]
     for sample in stalled:
         plan.quiet_reads(sample)
-        plan.counters(sample, model, keys + [drop_key])
+        plan.counters(sample, model, keys)
     for sample in after:
         plan.quiet_reads(sample)
         plan.counters(sample, model, counter_keys(channels))
@@ -509,6 +509,46 @@ def aligned(rng, build, directory):
         if sample != last:
             for ch in channels:
                 plan.clear(sample, model, (ch, BURST_COUNT), 0xFFFFFFFF)
+    save(directory, plan, model_accesses(directory), spacing(scenario, build))
+
+
+# FALSE ALARMS AT A STALLED SINK
+
+def stalled_alarms(rng, build, directory):
+    """A burst closed as NO_POSTAMBLE and one closed as LOST while the sink is stalled count
+    as false alarms when they close, before the sink takes them."""
+    release = 24000
+    scenario = Scenario(rng, ebn0_db=25.0)
+    cs = scenario.channel_set(2, 9600, -40000.0, -20.0, rows=4, cols=8, max_blocks=2,
+                              fade_limit=24)
+    scenario.command(2, 0, "COMMIT", cs)
+    wrong_post = variant(cs, postamble=tx.random_word(rng, 16))
+    end = scenario.burst(2, wrong_post, 1500, blocks=2)
+    scenario.burst(2, cs, end + 2500, blocks=2, deep_fades=[DeepFade(75, 60, 30.0)])
+    scenario.burst(2, cs, release + 2000, blocks=1)
+    freeze(scenario)
+    results = write_top(directory, scenario, BANKS)
+    expect_causes(results, {2: [NO_POSTAMBLE, LOST, NORMAL]})
+    quota = shadow.quota(shadow.from_channel_set(cs))
+    if stalled_drops(results, {2: quota}, release, OUTPUT_QUEUE_WORDS)[2]:
+        raise ScenarioError("the stall drops a burst")
+    model = Counters()
+    model.add_channel(2, results[2])
+    with open(os.path.join(directory, "stall.txt"), "w") as stalls:
+        stalls.write("# from_sample length\n0 %ds\n" % release)
+
+    last = len(scenario.samples) - 1
+    points = quiet_points(model, 1000, last - SETTLE) + [last]
+    stalled = [p for p in points if results[2].close_stamps[0] < p < release - 1000]
+    after = [p for p in points if p > release + SETTLE]
+    if len(stalled) < 2 or not after:
+        raise ScenarioError("too few quiet points")
+    plan = Plan(build)
+    for sample in stalled + after:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, [(2, FALSE_ALARMS), (2, FADE_ONSETS)])
+    for sample in after:
+        plan.counters(sample, model, counter_keys([2]))
     save(directory, plan, model_accesses(directory), spacing(scenario, build))
 
 
@@ -676,6 +716,7 @@ CASES = {
     "drop": Case(drops),
     "overrun": Case(overrun),
     "aligned": Case(aligned),
+    "stalled_alarms": Case(stalled_alarms),
     "reset_traffic": Case(reset_traffic),
 }
 
