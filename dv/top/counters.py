@@ -153,12 +153,10 @@ def save(directory, plan, base=(), spacing_cycles=None):
         out.write("%d\n" % spacing_cycles)
 
 
-def model_accesses(directory, keep_counters=False):
+def model_accesses(directory):
     """The model's accesses (coefficients, commands, closing reads) without its counter reads,
     which the case replaces with counts that know about its clears and drops."""
     accesses = read_accesses(os.path.join(directory, "apb.txt"))
-    if keep_counters:
-        return accesses
     drop = {counter_address((ch, name)) for ch in range(64) for name in CHANNEL_COUNTERS}
     return [a for a in accesses if not (a[1] == "R" and a[2] in drop)]
 
@@ -496,7 +494,7 @@ def aligned(rng, build, directory):
     after = [p for p in points if p > release + SETTLE]
     if len(stalled) < 4 or not after:
         raise ScenarioError("too few quiet points")
-    # FALSE_ALARMS waits for the release, because the stalled case below owns that question
+    # FALSE_ALARMS is read after the release only; stalled_alarms reads it during a stall
     plan = Plan(build)
     keys = [(ch, FADE_ONSETS) for ch in channels] + [(None, DROP_COUNT)]
     for sample in stalled:
