@@ -1,5 +1,6 @@
 COUNTERS_DIR := $(TOP_DIR)/counters
-COUNTERS_CI  := reset_values irq traffic drop overrun aligned stalled_alarms reset_traffic
+COUNTERS_CI  := reset_values irq traffic drop overrun aligned back_to_back stalled_alarms \
+                reset_traffic
 
 ifneq ($(TOP_F),)
 
@@ -18,7 +19,7 @@ $(RESULTS)/test/counters_$(1)_$(2).result: $(TOP_DIR)/$(2)/build.stamp $(COUNTER
 	  'grep -qx ok $(TOP_DIR)/$(2)/build.stamp && grep -qx ok $(COUNTERS_DIR)/$(1).stamp || exit 1; \
 	   dir=$(COUNTERS_DIR)/$(1)_$(2); rm -f $$$$dir/log.txt; \
 	   $(TOP_DIR)/$(2)/obj/Vrdm_top +case=$$$$dir +spacing=$$$$(cat $$$$dir/spacing_$(2).txt) \
-	     +ready=50 +seed=$(TOP_SEED) +log=$$$$dir/log.txt \
+	     +ready=50 +seed=$(TOP_SEED) +log=$$$$dir/log.txt $$$$(cat $$$$dir/options.txt) \
 	     +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED); harness=$$$$?; \
 	   python3 dv/top/counters.py --check $$$$dir --log $$$$dir/log.txt && test $$$$harness -eq 0'
 endef

@@ -124,7 +124,7 @@ def counter_keys(channels):
         [(None, DROP_COUNT), (None, OVERRUN_COUNT)]
 
 
-def save(directory, plan, base=(), spacing_cycles=None):
+def save(directory, plan, base=(), spacing_cycles=None, options=""):
     """apb.txt in sample order with the case's own accesses after the model's at one sample,
     and plan.json with the same order for the check."""
     merged = [[s, k, a, d, e] for s, k, a, d, e in base] + plan.accesses
@@ -151,6 +151,8 @@ def save(directory, plan, base=(), spacing_cycles=None):
         json.dump({"accesses": accesses, "rules": rules}, out)
     with open(os.path.join(directory, "spacing_%s.txt" % plan.build), "w") as out:
         out.write("%d\n" % spacing_cycles)
+    with open(os.path.join(directory, "options.txt"), "w") as out:
+        out.write(options + "\n")
 
 
 def model_accesses(directory):
@@ -510,6 +512,56 @@ def aligned(rng, build, directory):
     save(directory, plan, model_accesses(directory), spacing(scenario, build))
 
 
+# BURSTS DELIVERED IN CONSECUTIVE CYCLES
+
+def back_to_back(rng, build, directory):
+    """Bursts lost before their first block are a status word alone. Three aligned channels
+    queue four each behind a stalled sink, and a sink that is always ready then takes one
+    status word a cycle, so BURST_COUNT and FALSE_ALARMS see an event in every cycle."""
+    channels = (0, 3, 7)
+    release = 30000
+    scenario = Scenario(rng, ebn0_db=25.0)
+    cs = scenario.channel_set(channels[0], 9600, 30000.0, -20.0, rows=4, cols=4, post_len=12,
+                              post_win=4, max_blocks=32, fade_limit=4)
+    for ch in channels[1:]:
+        scenario.channel_set(ch, 9600, 30000.0, -20.0)
+    for ch in channels:
+        scenario.command(ch, 0, "COMMIT", cs)
+    start = 1500
+    for _ in range(4):
+        start = scenario.burst(channels[0], cs, start, blocks=1,
+                               deep_fades=[DeepFade(48, 40, 30.0)]) + 2500
+    scenario.burst(channels[0], cs, release + 2000, blocks=1)
+    freeze(scenario)
+
+    results = write_top(directory, scenario, BANKS)
+    expect_causes(results, {ch: [LOST] * 4 + [NORMAL] for ch in channels})
+    first = results[channels[0]]
+    for ch in channels:
+        if results[ch].close_stamps != first.close_stamps:
+            raise ScenarioError("channel %d is not aligned with channel %d" % (ch, channels[0]))
+        if any(len(burst) != 1 for burst in results[ch].bursts[:4]):
+            raise ScenarioError("a lost burst of channel %d carries payload" % ch)
+    quotas = {ch: shadow.quota(shadow.from_channel_set(cs)) for ch in channels}
+    if any(stalled_drops(results, quotas, release, OUTPUT_QUEUE_WORDS).values()):
+        raise ScenarioError("the stall drops a burst")
+    model = Counters()
+    for ch in channels:
+        model.add_channel(ch, results[ch])
+    with open(os.path.join(directory, "stall.txt"), "w") as stalls:
+        stalls.write("# from_sample length\n0 %ds\n" % release)
+
+    last = len(scenario.samples) - 1
+    points = [p for p in quiet_points(model, 1000, last - SETTLE) if p > release + SETTLE]
+    if not points:
+        raise ScenarioError("no quiet point after the release")
+    plan = Plan(build)
+    for sample in points + [last]:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, counter_keys(channels))
+    save(directory, plan, model_accesses(directory), spacing(scenario, build), "+ready=100")
+
+
 # FALSE ALARMS AT A STALLED SINK
 
 def stalled_alarms(rng, build, directory):
@@ -714,6 +766,7 @@ CASES = {
     "drop": Case(drops),
     "overrun": Case(overrun),
     "aligned": Case(aligned),
+    "back_to_back": Case(back_to_back),
     "stalled_alarms": Case(stalled_alarms),
     "reset_traffic": Case(reset_traffic),
 }
