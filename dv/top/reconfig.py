@@ -15,21 +15,18 @@ from rdm_model import tx  # noqa: E402
 from rdm_model.fixed import channel_rx, out, shadow  # noqa: E402
 from rdm_model.fixed.frm import NORMAL, TRUNCATED  # noqa: E402
 from rdm_model.fixed.vectors import (CHANNEL_BASE, COEF_BASE, COMMAND, COMMIT_BIT,  # noqa: E402
-                                     FLUSH_BIT, ID_VALUE, Scenario, write_lines, write_top)
+                                     FLUSH_BIT, ID_VALUE, Scenario, lowpass_taps, write_lines,
+                                     write_top)
 
 # GLOBAL REGISTERS
 IRQ_STATUS = 0x08
-IRQ_ENABLE = 0x0C
-SAMPLE_COUNT = 0x10
 RATE_USED = 0x18
 PAGES_USED = 0x1C
 DROP_COUNT = 0x20
-OVERRUN_COUNT = 0x24
 APPLY_BUSY_LO = 0x28
 APPLY_DONE = 1 << 0
 COMMIT_REFUSED = 1 << 1
 BURST_DROPPED = 1 << 2
-INPUT_OVERRUN = 1 << 3
 
 # CHANNEL REGISTERS
 REG_STATE = 0x40
@@ -40,7 +37,6 @@ REG_BURSTS = 0x54
 REG_QUOTA = 0x50
 STATE_WAIT_IDLE = 1
 STATE_WAIT_INJECT = 2
-STATE_MASK = 3
 
 
 class CheckedRun(Run):
@@ -553,26 +549,29 @@ def flush_at_park(rng):
 
 
 def flush_traceback(rng):
-    """Flushes that meet the decoder's traceback of a 16 x 16 block, on four channels at
-    offsets of 0, 2, 4 and 8 samples after the block's last symbol. The blocks completed
-    before the flush are delivered, then one TRUNCATED end, and the next burst is clean."""
+    """Flushes that meet the decoder's traceback of a 16 x 16 block, on three channels at
+    0, 3 and 8 samples after the block's last symbol. The block completed before the flush
+    is delivered, then one TRUNCATED end. The flush applies an 8 x 8 shape, and the next
+    burst on that shape is clean."""
     scenario = Scenario(rng, ebn0_db=25.0)
-    centres = frequency_plan([9600] * 4)
+    centres = frequency_plan([9600] * 3)
     sets = {}
-    for ch in range(4):
+    after = {}
+    for ch in range(3):
         sets[ch] = scenario.channel_set(ch, 9600, centres[ch], -20.0, rows=16, cols=16,
-                                        max_blocks=3)
+                                        max_blocks=2)
+        after[ch] = variant(sets[ch], rows=8, cols=8)
         scenario.command(ch, 0, "COMMIT", sets[ch])
-        end = scenario.burst(ch, sets[ch], 1500 + 400 * ch, blocks=3)
-        scenario.burst(ch, sets[ch], end + 3000, blocks=1)
+        end = scenario.burst(ch, sets[ch], 1500 + 400 * ch, blocks=2)
+        scenario.burst(ch, after[ch], end + 1500, blocks=2)
     freeze(scenario)
-    for ch, offset in enumerate((0, 2, 4, 8)):
+    for ch, offset in enumerate((0, 3, 8)):
         traced = model_run(scenario, ch, trace=True)
         scenario.command(ch, scenarios.block_end_stamp(traced, 0, 1, 16, 16) + offset, "FLUSH",
-                         sets[ch])
+                         after[ch])
 
     def expect(results):
-        for ch in range(4):
+        for ch in range(3):
             expect_causes(results, {ch: [TRUNCATED, NORMAL]})
             scenarios.expect_payload(results, scenario, ch, [(0, 0, 1), (1, 1, None)])
 
@@ -773,8 +772,7 @@ def coef_banks(rng):
     scenario = Scenario(rng, ebn0_db=25.0)
     centres = frequency_plan([9600, 4800])
     first = np.asarray(scenarios.BANKS[2], dtype=np.int64)
-    alternate = np.asarray(__import__("rdm_model.fixed.vectors", fromlist=["lowpass_taps"])
-                           .lowpass_taps(2), dtype=np.int64)
+    alternate = np.asarray(lowpass_taps(2), dtype=np.int64)
     reloaded = (first * 7) // 8
     banks = dict(BANKS)
     banks[5] = alternate
@@ -908,24 +906,127 @@ def stalled_sink(rng):
 
 # LIVE SINK AT FULL LOAD
 
-def ready_full(rng):
-    """Every channel of the small build at its maximum burst, all starting together, with a
-    sink that is always ready: no burst may be dropped."""
-    rates = [9600, 9600, 4800, 4800, 2400, 2400, 2400, 2400]
-    shapes = {9600: (8, 8, 2), 4800: (4, 8, 2), 2400: (4, 4, 1)}
-    scenario = Scenario(rng, ebn0_db=25.0)
-    centres = frequency_plan(rates)
-    for ch, (rate, hertz) in enumerate(zip(rates, centres)):
-        rows, cols, blocks = shapes[rate]
-        cs = scenario.channel_set(ch, rate, hertz, -28.0, rows=rows, cols=cols, max_blocks=blocks,
-                                  post_len=12, post_win=2)
-        scenario.command(ch, 0, "COMMIT", cs)
-        start = 1000 + 10 * sps(rate)
-        for _ in range(2):
-            start = scenario.burst(ch, cs, start, blocks=blocks) + 1200
-    freeze(scenario)
-    return [CheckedRun("", scenario,
-                       expect=lambda results: expect_all_normal(scenario, results))]
+def full_load(rates, shapes, level_dbfs):
+    """Every channel at its maximum burst, all starting together, with a sink that is always
+    ready: no burst may be dropped."""
+    def builder(rng):
+        scenario = Scenario(rng, ebn0_db=25.0)
+        centres = frequency_plan(rates)
+        for ch, (rate, hertz) in enumerate(zip(rates, centres)):
+            rows, cols, blocks = shapes[rate]
+            cs = scenario.channel_set(ch, rate, hertz, level_dbfs, rows=rows, cols=cols,
+                                      max_blocks=blocks, post_len=12, post_win=2)
+            scenario.command(ch, 0, "COMMIT", cs)
+            start = 1000 + 10 * sps(rate)
+            for _ in range(2):
+                start = scenario.burst(ch, cs, start, blocks=blocks) + 1200
+        freeze(scenario)
+        return [CheckedRun("", scenario,
+                           expect=lambda results: expect_all_normal(scenario, results))]
+    return builder
+
+
+ready_full = full_load([9600, 9600, 4800, 4800, 2400, 2400, 2400, 2400],
+                       {9600: (8, 8, 2), 4800: (4, 8, 2), 2400: (4, 4, 1)}, -28.0)
+ready_full_large = full_load([4800] * 48, {4800: (8, 8, 1)}, -33.0)
+
+
+# ISOLATION NEAR PREAMBLES
+
+def try_insert(scenario, ch, n_c, kind, cs):
+    """Insert a command in stamp order if the model still takes every command of the
+    channel and no outcome depends on latency."""
+    commands = scenario.commands.setdefault(ch, [])
+    saved = list(commands)
+    commands.append((n_c, kind, shadow.from_channel_set(cs)))
+    commands.sort(key=lambda command: command[0])
+    try:
+        taken = not model_run(scenario, ch).refused
+    except channel_rx.TimingDependent:
+        taken = False
+    if not taken:
+        scenario.commands[ch] = saved
+    return taken
+
+def isolation_near(rng):
+    """Watched channels alone, and with host activity timed at their sync words.
+
+    In the busy run every sync word of a watched channel meets a command on one of the other
+    channels, each other channel gets a retune committed inside the sync word of its own
+    bursts, random commits, flushes, enables, disables and rate changes follow, and
+    coefficients are written. The watched channels must deliver the same bursts in both
+    runs, and each run is compared with the model.
+    """
+    watched = {0: 9600, 3: 4800}
+    active = {1: 9600, 2: 2400, 4: 2400, 5: 4800, 6: 2400, 7: 2400}
+    channels = sorted(set(watched) | set(active))
+    rates = [watched.get(ch) or active[ch] for ch in channels]
+    plan = dict(zip(channels, frequency_plan(rates, spacing=2.6)))
+    level = -24.0
+    quiet = Scenario(rng)
+    sets = {}
+    for ch, rate in sorted(watched.items()):
+        sets[ch] = quiet.channel_set(ch, rate, plan[ch], level, rows=8, cols=8, max_blocks=2)
+        quiet.command(ch, 0, "COMMIT", sets[ch])
+        start = 1000 + 10 * sps(rate) + int(rng.integers(0, 2000))
+        for _ in range({9600: 3, 4800: 2}[rate]):
+            start = quiet.burst(ch, sets[ch], start, blocks=2) + 2000 + int(rng.integers(0, 1500))
+    watched_end = quiet.last_sample
+    homes = {}
+    for ch, rate in sorted(active.items()):
+        homes[ch] = quiet.channel_set(ch, rate, plan[ch], level, rows=4, cols=8, max_blocks=2,
+                                      fade_limit=40)
+        blocks = 1 if rate == 2400 else 2
+        start = 1000 + 10 * sps(rate) + int(rng.integers(0, 3000))
+        while start + (60 + 32 * blocks) * sps(rate) < watched_end:
+            end = quiet.burst(ch, homes[ch], start, blocks=blocks)
+            start = end + 2000 + int(rng.integers(0, 3000))
+    freeze(quiet)
+
+    busy = copy.copy(quiet)
+    busy.commands = {ch: list(lst) for ch, lst in quiet.commands.items()}
+    for ch in sorted(active):
+        busy.command(ch, int(rng.integers(1, 400)), "COMMIT", homes[ch])
+
+    # each other channel retuned inside the sync word of its first burst
+    others = sorted(active)
+    for ch in others:
+        traced = model_run(busy, ch, trace=True)
+        if traced.open_stamps:
+            t = traced.open_stamps[0] - (len(homes[ch].sync) // 2) * sps(active[ch])
+            retune = variant(homes[ch], freq_word=tx.word_from_frequency(plan[ch] + 200.0))
+            try_insert(busy, ch, t, "COMMIT", retune)
+
+    # a command on another channel inside every watched sync word
+    taken = 0
+    for ch in sorted(watched):
+        traced = model_run(quiet, ch, trace=True)
+        for opened in traced.open_stamps:
+            t = opened - (len(sets[ch].sync) // 2) * sps(watched[ch])
+            for attempt in range(len(others)):
+                other = others[(taken + attempt) % len(others)]
+                home = homes[other]
+                kind = ("COMMIT", "FLUSH")[(taken + attempt) % 2]
+                retune = variant(home, freq_word=tx.word_from_frequency(
+                    plan[other] + float(rng.uniform(-home.symbol_rate / 24.0,
+                                                    home.symbol_rate / 24.0))))
+                if try_insert(busy, other, t, kind, retune):
+                    taken += 1
+                    break
+    stop = watched_end - 2500
+    for ch in others:
+        last = max(n_c for n_c, _, _ in busy.commands[ch])
+        scenarios.random_activity(rng, busy, ch, homes[ch], plan[ch], level, last + 3000, stop)
+    locked = sorted({sets[ch].bank for ch in watched})
+    extra = scenarios.coefficient_traffic(rng, 1000, stop, locked, 6)
+    if taken < 4:
+        raise ScenarioError("only %d watched sync words met a command" % taken)
+
+    def expect_quiet(results):
+        expect_all_normal(quiet, results, channels=list(watched))
+
+    return [CheckedRun("quiet", quiet, expect=expect_quiet, load=busy),
+            CheckedRun("busy", busy, extra=extra)]
 
 
 CASES = {
@@ -937,6 +1038,8 @@ CASES = {
     "coef_banks": Case(coef_banks, ("large", "small"), "ci"),
     "stalled_sink": Case(stalled_sink, ("large", "small"), "ci"),
     "ready_full": Case(ready_full, ("large", "small"), "ci", "+ready=100"),
+    "isolation_near": Case(isolation_near, ("large", "small"), "ci"),
+    "ready_full_large": Case(ready_full_large, ("large",), "long", "+ready=100"),
     "admission_large": Case(admission("large"), ("large",), "ci"),
 }
 
