@@ -223,7 +223,7 @@ generated jobs, seeds 1 to 8, sink ready      pass (1,295 jobs, 65,720 PAY items
 generated jobs, seeds 1 to 8, sink stalls     pass
 NUM_CH = 8, seeds 1 and 2, both sinks         pass
 model vectors, seeds 1 to 3, five sets        pass, model and reference agree
-Poppy, seed 1, and seed 2 with random start   pass
+four-state simulator, seeds 1 and 2           pass, seed 2 from a random start
 burst of 48 × 256 steps, ready sink           25,666 cycles (budget 28,800)
 ============================================  ===================================
 
