@@ -69,7 +69,7 @@ def main():
             failed += 1
             if reason is None:
                 unexpected += 1
-                print(f"  {name}: FAILED {note}")
+                print(f"  {name}: {'FAILED' if status == 'FAIL' else status} {note}")
             else:
                 print(f"  {name}: failed, known issue ({reason})")
     # Known issues run and fail as listed; they are reported above and counted apart, so

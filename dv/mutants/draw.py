@@ -1,11 +1,19 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults and append them to mutants.tsv (python3 dv/mutants/draw.py COUNT [KIND])."""
+"""Draw one-line RTL faults and append them to mutants.tsv.
+
+draw.py              adds rows until the table holds 30, half of them control logic
+draw.py COUNT [KIND] adds COUNT rows, half of each kind, or all of KIND (control or datapath)
+draw.py --prune      takes out the rows whose line is gone from the RTL
+"""
 import re
 import subprocess
 import sys
 from pathlib import Path
 
+from locate import find_line
+
 ROOT = Path(__file__).resolve().parents[2]
+TOTAL = 30
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 SEED = ROOT / "dv/mutants/shuf.seed"
 UNITS = ["chan", "pwr", "tim", "ddet", "frm", "dec", "ctrl", "out"]
@@ -120,27 +128,54 @@ def candidate_lines():
     return lines
 
 
+def read_table():
+    lines = TABLE.read_text().splitlines()
+    rows = [line.split("\t") for line in lines if line and not line.startswith("#")]
+    return lines, rows[0], rows[1:]
+
+
+def line_gone(row):
+    path = ROOT / row[1]
+    return not path.exists() or find_line(path.read_text().split("\n"), int(row[2]), row[3]) is None
+
+
+def prune():
+    lines, _, rows = read_table()
+    gone = {row[0] for row in rows if line_gone(row)}
+    kept = [line for line in lines if line.split("\t")[0] not in gone]
+    TABLE.write_text("\n".join(kept) + "\n")
+    print(f"took out {len(gone)} rows whose line is gone: {' '.join(sorted(gone)) or 'none'}")
+
+
 def main():
-    count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
-    only_kind = sys.argv[2] if len(sys.argv) > 2 else None
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
-    taken = {(row[1], row[2]) for row in rows[1:]}
-    next_id = 1 + max([int(row[0][1:]) for row in rows[1:]] or [0])
+    if sys.argv[1:] == ["--prune"]:
+        prune()
+        return
+    _, _, rows = read_table()
+    kinds = [row[6] for row in rows]
+    if len(sys.argv) > 1:
+        count = int(sys.argv[1])
+        per_kind = {"control": count // 2, "datapath": count - count // 2}
+        if len(sys.argv) > 2:
+            per_kind = {"control": 0, "datapath": 0, sys.argv[2]: count}
+    else:
+        per_kind = {kind: max(0, TOTAL // 2 - kinds.count(kind)) for kind in ("control", "datapath")}
+        count = sum(per_kind.values())
+    # A line is drawn once: neither its place nor its text is drawn again.
+    taken = {(row[1], row[2]) for row in rows} | {(row[1], row[3]) for row in rows}
+    next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
 
     drawn = subprocess.run(["shuf", f"--random-source={SEED}"], input="\n".join(candidate_lines()) + "\n",
                            capture_output=True, text=True, check=True).stdout.split()
     added = []
-    per_kind = {"control": count // 2, "datapath": count - count // 2}
-    if only_kind:
-        per_kind = {"control": 0, "datapath": 0, only_kind: count}
     for entry in drawn:
         if len(added) == count:
             break
         name, number = entry.rsplit(":", 1)
-        if (name, number) in taken:
-            continue
         source = (ROOT / name).read_text().splitlines()
         text = source[int(number) - 1].strip()
+        if (name, number) in taken or (name, text) in taken:
+            continue
         context = " ".join(source[max(0, int(number) - 8):int(number) - 1])
         for step in range(len(OPERATORS)):
             operator = OPERATORS[(len(added) + step) % len(OPERATORS)]
@@ -154,6 +189,7 @@ def main():
                 if per_kind[kind] == 0:
                     break
                 per_kind[kind] -= 1
+                taken.add((name, text))
                 added.append([f"m{next_id + len(added):02d}", name, number, text, new, bench, kind,
                               operator.__name__])
                 break
@@ -161,7 +197,7 @@ def main():
     with TABLE.open("a") as table:
         for row in added:
             table.write("\t".join(row) + "\n")
-    print(f"added {len(added)} rows to {TABLE.relative_to(ROOT)}")
+    print(f"added {len(added)} rows to {TABLE.relative_to(ROOT)}: {' '.join(row[0] for row in added) or 'none'}")
 
 
 if __name__ == "__main__":

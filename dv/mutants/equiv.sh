@@ -14,18 +14,8 @@ packages="$root/rtl/common/rdm_pkg.sv $(ls "$root/$(dirname "$file")"/*_pkg.sv 2
 
 # GOLD AND MUTATED COPIES
 cp "$root/$file" "$work/gold.sv"
-MUTANT_ROW="$row" python3 - "$root/$file" "$work/gate.sv" <<'PY' || { echo "stale row $id"; exit 1; }
-import os, sys
-fields = os.environ["MUTANT_ROW"].split("\t")
-number, old, new = int(fields[2]) - 1, fields[3], fields[4]
-lines = open(sys.argv[1]).read().split("\n")
-matches = [index for index, line in enumerate(lines) if line.strip() == old]
-if not matches:
-    raise SystemExit(1)
-index = min(matches, key=lambda match: abs(match - number))
-lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + new
-open(sys.argv[2], "w").write("\n".join(lines))
-PY
+cp "$root/$file" "$work/gate.sv"
+python3 "$root/dv/mutants/locate.py" "$id" "$root" "$work/gate.sv" > /dev/null || { echo "line of $id is gone"; exit 1; }
 
 cat > "$work/$id.eqy" <<CFG
 [gold]

@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Usage: run.sh ID WORK_DIR RESULT
 # Puts mutant ID into a copy of the tree, runs its catching bench in Verilator and writes
-# "mutants/ID PASS killed ..." or "mutants/ID FAIL survived ...". A build error or a time-out is no kill.
+# "mutants/ID PASS killed ...", "mutants/ID FAIL survived ..." or "mutants/ID GONE ...". A build
+# error or a wall-clock time-out is no kill; a failure that the bench reports, its cycle watchdog
+# included, is.
 set -u
 id=$1
 work=$(mkdir -p "$2" && cd "$2" && pwd)
@@ -9,8 +11,9 @@ result=$3
 root=$(cd "$(dirname "$0")/../.." && pwd)
 
 mkdir -p "$(dirname "$result")"
+start=$(date +%s)
 report() {
-  echo "mutants/$id $1" > "$result"
+  echo "mutants/$id $1 ($(( $(date +%s) - start )) s)" > "$result"
 }
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
@@ -18,30 +21,20 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
 # Fields are read one by one because the new text may be empty, and read would merge the tabs.
 field() { printf '%s\n' "$row" | awk -F'\t' -v n="$1" '{ print $n }'; }
 file=$(field 2)
-line=$(field 3)
-old=$(field 4)
-new=$(field 5)
 bench=$(field 6)
 
 # COPY AND APPLY
+# A row whose line is gone is reported as such: it is neither a kill nor a survivor, and it
+# leaves the table.
 rm -rf "$work"
 mkdir -p "$work/tree"
 tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work/tree" -xf -
-MUTANT_FILE="$work/tree/$file" MUTANT_LINE="$line" MUTANT_OLD="$old" MUTANT_NEW="$new" python3 - <<'PY' || { report "FAIL stale row: line $line of $file no longer holds the old text"; exit 0; }
-import os
-path = os.environ["MUTANT_FILE"]
-number = int(os.environ["MUTANT_LINE"]) - 1
-lines = open(path).read().split("\n")
-# A line that moved since the draw is found again by its text, the nearest copy first.
-if number >= len(lines) or lines[number].strip() != os.environ["MUTANT_OLD"]:
-    matches = [index for index, line in enumerate(lines) if line.strip() == os.environ["MUTANT_OLD"]]
-    if not matches:
-        raise SystemExit(1)
-    number = min(matches, key=lambda index: abs(index - number))
-text = lines[number]
-lines[number] = text[:len(text) - len(text.lstrip())] + os.environ["MUTANT_NEW"]
-open(path, "w").write("\n".join(lines))
-PY
+where=$(python3 "$root/dv/mutants/locate.py" "$id" "$work/tree" "$work/tree/$file")
+case $? in
+  0) ;;
+  3) report "GONE $where, so the row leaves the table"; exit 0 ;;
+  *) report "FAIL cannot apply the row: $where"; exit 0 ;;
+esac
 
 # RUN THE CATCHING BENCH
 if [ ! -f "$work/tree/dv/tb/$bench/files.f" ]; then
@@ -53,9 +46,9 @@ make -C "$work/tree" -s -k BUILD="$work/build" TESTS="$bench" SIMS=verilator tes
 if ! grep -qx ok "$work/build/test/$bench/verilator.stamp" 2>/dev/null; then
   report "FAIL build error, which is no kill"
 elif grep -h " FAIL " "$work/build/results/test/$bench/"*.result | grep -qv "time-out"; then
-  report "PASS killed by $bench: $(grep -h " FAIL " "$work/build/results/test/$bench/"*.result | grep -v time-out | head -1)"
+  report "PASS killed at line $where by $bench: $(grep -h " FAIL " "$work/build/results/test/$bench/"*.result | grep -v time-out | head -1)"
 elif grep -qh " FAIL " "$work/build/results/test/$bench/"*.result; then
   report "FAIL time-out in $bench, which is no kill"
 else
-  report "FAIL survived $bench"
+  report "FAIL survived $bench (line $where)"
 fi
