@@ -1,2 +1,3 @@
 rtl/ctrl/rdm_ctrl_chk.sv
 rtl/ctrl/rdm_ctrl_bind.sv
+rtl/ctrl/rdm_ctrl_cov.sv
