@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Sum result files into one line and fail on any failure not listed as a known issue."""
+import re
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -57,7 +58,8 @@ def main():
     issues = known_issues()
     passed = failed = unexpected = 0
     print(f"== {title}")
-    for name, status, note in read_results(paths):
+    entries = read_results(paths)
+    for name, status, note in entries:
         reason = next((why for key, why in issues if name.startswith(key)), None)
         if status == "PASS":
             passed += 1
@@ -74,6 +76,12 @@ def main():
                 print(f"  {name}: failed, known issue ({reason})")
     # Known issues run and fail as listed; they are reported above and counted apart, so
     # that the closing line counts the failures that fail the build.
+    # Each result line ends with the wall-clock time of its run, "(N s)".
+    times = sorted(((int(match.group(1)), name) for name, _, note in entries
+                    if (match := re.search(r"\((\d+) s\)$", note))), reverse=True)
+    if times:
+        longest = ", ".join(f"{name} {seconds} s" for seconds, name in times[:5])
+        print(f"run time {sum(seconds for seconds, _ in times)} s over {len(times)} results; longest: {longest}")
     known = failed - unexpected
     if known:
         print(f"{known} known issues failed as listed in dv/known_issues.txt")
