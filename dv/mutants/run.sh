@@ -49,6 +49,19 @@ elif grep -h " FAIL " "$work/build/results/test/$bench/"*.result | grep -qv "tim
   report "PASS killed at line $where by $bench: $(grep -h " FAIL " "$work/build/results/test/$bench/"*.result | grep -v time-out | head -1)"
 elif grep -qh " FAIL " "$work/build/results/test/$bench/"*.result; then
   report "FAIL time-out in $bench, which is no kill"
+elif [ -f "$root/dv/mutants/$id/$id.sby" ]; then
+  # A survivor with a proof of its own: the proof runs every time, and the row stays a
+  # survivor, listed with the proof's assumption in the known issues.
+  proofs=""
+  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z_]/p}' "$root/dv/mutants/$id/$id.sby"); do
+    if (cd "$root" && timeout 600 sby -f -d "$work/proof_$task" "dv/mutants/$id/$id.sby" "$task") \
+        > "$work/proof_$task.log" 2>&1; then
+      proofs="$proofs $task proved"
+    else
+      proofs="$proofs $task NOT proved"
+    fi
+  done
+  report "FAIL survived $bench (line $where); $id.sby:$proofs"
 else
   report "FAIL survived $bench (line $where)"
 fi
