@@ -145,6 +145,8 @@ endif
 test: $(TEST_RESULTS)
 	@$(SUMMARY) test $^
 
+include dv/coverage/coverage.mk
+
 # SYNTHESIS
 SYNTH_DIR := $(BUILD)/synth
 synth:

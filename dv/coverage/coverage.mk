@@ -1,0 +1,53 @@
+# COVERAGE
+# Line and branch coverage of the RTL in builds of their own under $(COV_DIR). The unit benches run
+# with the seeds and plusargs of make test, and the top-level tests of make test run in a second
+# make with the same cases, regenerated in the coverage folder.
+COV_DIR     := $(BUILD)/coverage
+COV_FLAGS   := --coverage-line --coverage-user
+COV_DUMP    := $(abspath dv/coverage/rdm_cov_dump.sv dv/coverage/rdm_cov_dump.cpp)
+COV_TESTS   := $(filter $(TESTS),$(notdir $(patsubst %/files.f,%,$(wildcard dv/tb/*/files.f))))
+COV_REPORT  := $(COV_DIR)/report.txt
+
+.PHONY: coverage coverage-top
+
+# UNIT BENCHES
+define cov_build_rules
+$(COV_DIR)/test/$(1)/verilator.stamp: $(SOURCES)
+	@mkdir -p $$(@D)
+	@if verilator $(VERILATOR_TB_FLAGS) $(COV_FLAGS) -f dv/tb/$(1)/files.f --top-module tb_$(1) \
+	    -Mdir $$(@D)/obj -j 2 > $$(@D)/verilator_build.log 2>&1; then echo ok > $$@; \
+	  else echo "build failed, see $$(@D)/verilator_build.log" > $$@; fi
+endef
+$(foreach t,$(COV_TESTS),$(eval $(call cov_build_rules,$(t))))
+
+define cov_test_rules
+$(COV_DIR)/results/test/$(1)/verilator.$(2).result: $(COV_DIR)/test/$(1)/verilator.stamp FORCE
+	@rm -f $(COV_DIR)/test/$(1)/coverage_$(2).dat
+	@$(CHECK) $$@ test/$(1)/verilator/$(2) $(call timeout,$(1)) "TEST PASSED" -- sh -c \
+	  'grep -qx ok $$< && exec $(COV_DIR)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(2)) \
+	   $(call cfg,$(1),plusargs) +verilator+coverage+file+$(COV_DIR)/test/$(1)/coverage_$(2).dat'
+endef
+$(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(eval $(call cov_test_rules,$(t),$(s)))))
+
+COV_UNIT_RESULTS := $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(COV_DIR)/results/test/$(t)/verilator.$(s).result))
+
+# TOP-LEVEL TESTS
+# The harness writes no coverage itself, so a bound module writes the counts when the model
+# finishes, into the build folder of its binary (coverage_<case folder>.dat).
+COV_TOP_RESULTS := $(patsubst $(RESULTS)/%,$(COV_DIR)/results/%,$(filter-out %_same_large.result %_same_small.result, \
+                   $(filter $(RESULTS)/test/top_% $(RESULTS)/test/review_%,$(TEST_RESULTS))))
+
+coverage-top:
+	@rm -f $(COV_DIR)/top/*/coverage_*.dat
+	@$(if $(COV_TOP_RESULTS),$(MAKE) -s -k BUILD=$(COV_DIR) VERILATOR_COVERAGE='$(COV_FLAGS) $(COV_DUMP)' \
+	  $(COV_TOP_RESULTS) || true,true)
+
+# REPORT
+# The report merges the counts per build, checks the figures and the cover points, and fails on a
+# missing or unparsed part.
+coverage: $(COV_UNIT_RESULTS) coverage-top
+	@$(SUMMARY) coverage-tests $(COV_UNIT_RESULTS) $(COV_TOP_RESULTS)
+	@python3 dv/coverage/report.py --out $(COV_REPORT) --builds '$(BUILDS)' \
+	  --exclusions dv/coverage/exclusions.txt \
+	  --units $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(COV_DIR)/test/$(t)/coverage_$(s).dat)) \
+	  $(foreach b,$(BUILDS),--top $(b) $(COV_DIR)/top/$(b) $(words $(filter %_$(b).result,$(COV_TOP_RESULTS))))

@@ -1,0 +1,189 @@
+#!/usr/bin/env python3
+"""Merge Verilator coverage per build, write the report and check it against the targets."""
+import argparse
+import fnmatch
+import re
+import subprocess
+import sys
+import tempfile
+from collections import defaultdict
+from pathlib import Path
+
+TARGET = 90.0
+UNITS = ["common", "chan", "pwr", "tim", "ddet", "frm", "dec", "ctrl", "out", "top"]
+COVER_FILES = "rtl/*/rdm_*_cov.sv"
+BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def read_exclusions(path):
+    """Lines of 'PATTERN[:FIRST[-LAST]] reason', where PATTERN is a file or a glob; a pattern
+    without lines excludes whole files."""
+    rules = []
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        target, _, reason = text.partition(" ")
+        match = re.fullmatch(r"([\w./*-]+?)(?::(\d+)(?:-(\d+))?)?", target)
+        if not match or not reason.strip():
+            raise SystemExit(f"coverage: {path}:{number} is not 'FILE[:LINE[-LINE]] reason'")
+        first = int(match.group(2)) if match.group(2) else 0
+        last = int(match.group(3) or match.group(2) or 10**9)
+        if not list(Path().glob(match.group(1))):
+            raise SystemExit(f"coverage: {path}:{number} matches no file: {match.group(1)}")
+        rules.append((match.group(1), first, last))
+    return rules
+
+
+def excluded(rules, file, line):
+    return any(fnmatch.fnmatchcase(file, name) and first <= line <= last for name, first, last in rules)
+
+
+def span_lines(span, start):
+    lines = set()
+    for part in filter(None, span.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines or {start}
+
+
+def read_points(path):
+    """Yield (fields, count) of every point of a coverage file."""
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        if text.startswith("#") or not text.strip():
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            raise SystemExit(f"coverage: {path}:{number} cannot be parsed")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        yield fields, int(match.group(2))
+
+
+def merge(files, work, name):
+    merged = Path(work) / f"{name}.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True,
+                   stdout=subprocess.DEVNULL)
+    return merged
+
+
+def tally(merged, rules):
+    """Per unit: line and branch points, folded over instances, with their hits."""
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    covers = defaultdict(int)
+    for fields, count in read_points(merged):
+        file, kind, comment = fields["f"], fields.get("t"), fields.get("o", "")
+        start = int(fields.get("l", 0))
+        if kind != "user" and excluded(rules, file, 0):  # whole files only
+            continue
+        if kind == "user":
+            if fnmatch.fnmatchcase(file, COVER_FILES):
+                covers[(file, start, comment)] += count
+            continue
+        if not file.startswith("rtl/"):
+            raise SystemExit(f"coverage: {file} is neither RTL nor excluded")
+        for line in span_lines(fields.get("S", ""), start):
+            if not excluded(rules, file, line):
+                lines[(file, line)] += count
+        if (kind == "branch" or comment in BRANCH_COMMENTS) and not excluded(rules, file, start):
+            branches[(file, start, fields.get("n", ""), comment)] += count
+    return lines, branches, covers
+
+
+def unit_of(file):
+    return file.split("/")[1]
+
+
+def figures(points):
+    total = defaultdict(int)
+    hit = defaultdict(int)
+    for key, count in points.items():
+        unit = unit_of(key[0])
+        total[unit] += 1
+        hit[unit] += count > 0
+    return total, hit
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--builds", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--top", nargs=3, action="append", default=[], metavar=("BUILD", "FOLDER", "RUNS"))
+    args = parser.parse_args()
+
+    problems = []
+    rules = read_exclusions(args.exclusions)
+    unit_files = [Path(name) for name in args.units]
+    for missing in [name for name in unit_files if not name.exists()]:
+        problems.append(f"missing unit bench counts {missing}")
+    unit_files = [name for name in unit_files if name.exists()]
+
+    report = ["Line and branch coverage of the RTL (make coverage)", ""]
+    report.append(f"Target: {TARGET:.0f}% of lines and {TARGET:.0f}% of branches in each build.")
+    report.append(f"Unit benches: {len(unit_files)} runs, merged into every build.")
+    all_covers = {}
+    with tempfile.TemporaryDirectory() as work:
+        for build, folder, runs in args.top:
+            top_files = sorted(Path(folder).glob("coverage_*.dat"))
+            if len(top_files) != int(runs):
+                problems.append(f"{build}: {len(top_files)} top-level count files for {runs} runs")
+            if not top_files and not unit_files:
+                problems.append(f"{build}: no counts at all")
+                continue
+            merged = merge(unit_files + top_files, work, build)
+            lines, branches, covers = tally(merged, rules)
+            line_total, line_hit = figures(lines)
+            branch_total, branch_hit = figures(branches)
+            for key, count in covers.items():
+                all_covers.setdefault(key, {})[build] = count
+
+            report += ["", f"Build {build}", "-" * (6 + len(build)), "",
+                       f"Top-level runs: {len(top_files)}", "",
+                       f"{'unit':8} {'lines':>14} {'line %':>7} {'branches':>14} {'branch %':>8}"]
+            for unit in UNITS + sorted(set(line_total) - set(UNITS)):
+                if unit in line_total or unit in branch_total:
+                    report.append(f"{unit:8} {line_hit[unit]:>6} / {line_total[unit]:<5} "
+                                  f"{percent(line_hit[unit], line_total[unit]):>7.1f} "
+                                  f"{branch_hit[unit]:>6} / {branch_total[unit]:<5} "
+                                  f"{percent(branch_hit[unit], branch_total[unit]):>8.1f}")
+            lines_all = percent(sum(line_hit.values()), sum(line_total.values()))
+            branches_all = percent(sum(branch_hit.values()), sum(branch_total.values()))
+            report.append(f"{'total':8} {sum(line_hit.values()):>6} / {sum(line_total.values()):<5} "
+                          f"{lines_all:>7.1f} {sum(branch_hit.values()):>6} / {sum(branch_total.values()):<5} "
+                          f"{branches_all:>8.1f}")
+            if lines_all < TARGET:
+                problems.append(f"{build}: lines {lines_all:.1f}% under {TARGET:.0f}%")
+            if branches_all < TARGET:
+                problems.append(f"{build}: branches {branches_all:.1f}% under {TARGET:.0f}%")
+
+            holes = sorted({key[:2] for key, count in branches.items() if count == 0})
+            report += ["", "Branches not taken:"]
+            report += [f"  {file}:{line}" for file, line in holes] or ["  none"]
+
+    builds = [build for build, _, _ in args.top]
+    report += ["", "Cover points", "------------", ""]
+    report.append(f"{'point':56} " + " ".join(f"{build:>8}" for build in builds))
+    if not all_covers:
+        problems.append("no cover points in the counts")
+    for (file, line, name), counts in sorted(all_covers.items()):
+        label = f"{Path(file).stem}.{name or line}"
+        report.append(f"{label:56} " + " ".join(f"{counts.get(build, 0):>8}" for build in builds))
+        if not any(counts.values()):
+            problems.append(f"cover point {label} ({file}:{line}) is never hit")
+
+    report += ["", "Result", "------", ""]
+    report += [f"FAIL {problem}" for problem in problems] or ["PASS"]
+    Path(args.out).parent.mkdir(parents=True, exist_ok=True)
+    Path(args.out).write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
