@@ -44,10 +44,11 @@ coverage-top:
 
 # REPORT
 # The report merges the counts per build, checks the figures and the cover points, and fails on a
-# missing or unparsed part.
+# missing or unparsed part. It is written also when a test fails, and the target then fails.
 coverage: $(COV_UNIT_RESULTS) coverage-top
-	@$(SUMMARY) coverage-tests $(COV_UNIT_RESULTS) $(COV_TOP_RESULTS)
-	@python3 dv/coverage/report.py --out $(COV_REPORT) --builds '$(BUILDS)' \
+	@$(SUMMARY) coverage-tests $(COV_UNIT_RESULTS) $(COV_TOP_RESULTS); tests=$$?; \
+	python3 dv/coverage/report.py --out $(COV_REPORT) --builds '$(BUILDS)' \
 	  --exclusions dv/coverage/exclusions.txt \
 	  --units $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(COV_DIR)/test/$(t)/coverage_$(s).dat)) \
-	  $(foreach b,$(BUILDS),--top $(b) $(COV_DIR)/top/$(b) $(words $(filter %_$(b).result,$(COV_TOP_RESULTS))))
+	  $(foreach b,$(BUILDS),--top $(b) $(COV_DIR)/top/$(b) $(words $(filter %_$(b).result,$(COV_TOP_RESULTS)))); \
+	report=$$?; test $$tests -eq 0 && test $$report -eq 0

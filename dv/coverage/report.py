@@ -15,22 +15,40 @@ COVER_FILES = "rtl/*/rdm_*_cov.sv"
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
+def function_span(file, name):
+    """First and last line of function NAME in FILE, or None."""
+    first = None
+    for number, text in enumerate(Path(file).read_text().splitlines(), 1):
+        if first is None and re.search(rf"\bfunction\b.*\b{name}\s*\(", text):
+            first = number
+        elif first is not None and re.search(r"\bendfunction\b", text):
+            return first, number
+    return None
+
+
 def read_exclusions(path):
-    """Lines of 'PATTERN[:FIRST[-LAST]] reason', where PATTERN is a file or a glob; a pattern
-    without lines excludes whole files."""
+    """Lines of 'PATTERN[:FIRST[-LAST] | @FUNCTION] reason'. PATTERN is a file or a glob, and
+    without a line range or function it excludes whole files."""
     rules = []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
         target, _, reason = text.partition(" ")
-        match = re.fullmatch(r"([\w./*-]+?)(?::(\d+)(?:-(\d+))?)?", target)
+        match = re.fullmatch(r"([\w./*-]+?)(?::(\d+)(?:-(\d+))?|@(\w+))?", target)
         if not match or not reason.strip():
-            raise SystemExit(f"coverage: {path}:{number} is not 'FILE[:LINE[-LINE]] reason'")
+            raise SystemExit(f"coverage: {path}:{number} is not 'FILE[:LINE[-LINE]|@FUNCTION] reason'")
+        files = [str(name) for name in Path().glob(match.group(1))]
+        if not files:
+            raise SystemExit(f"coverage: {path}:{number} matches no file: {match.group(1)}")
+        if match.group(4):
+            span = function_span(files[0], match.group(4)) if len(files) == 1 else None
+            if span is None:
+                raise SystemExit(f"coverage: {path}:{number} names no function {match.group(4)} in one file")
+            rules.append((files[0], *span))
+            continue
         first = int(match.group(2)) if match.group(2) else 0
         last = int(match.group(3) or match.group(2) or 10**9)
-        if not list(Path().glob(match.group(1))):
-            raise SystemExit(f"coverage: {path}:{number} matches no file: {match.group(1)}")
         rules.append((match.group(1), first, last))
     return rules
 
@@ -80,6 +98,8 @@ def tally(merged, rules):
             if fnmatch.fnmatchcase(file, COVER_FILES):
                 covers[(file, start, comment)] += count
             continue
+        if file.startswith("/"):
+            continue  # the simulator's own library
         if not file.startswith("rtl/"):
             raise SystemExit(f"coverage: {file} is neither RTL nor excluded")
         for line in span_lines(fields.get("S", ""), start):
@@ -167,6 +187,9 @@ def main():
             report += [f"  {file}:{line}" for file, line in holes] or ["  none"]
 
     builds = [build for build, _, _ in args.top]
+    for build in args.builds.split():
+        if build not in builds:
+            problems.append(f"{build}: no section for this build")
     report += ["", "Cover points", "------------", ""]
     report.append(f"{'point':56} " + " ".join(f"{build:>8}" for build in builds))
     if not all_covers:
