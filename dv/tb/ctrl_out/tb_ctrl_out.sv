@@ -628,13 +628,20 @@ module tb_ctrl_out;
     wait_cycles(20);
   endtask
 
+  // The output must stay idle for 64 cycles running, because a burst whose last item has just
+  // left the queue reaches the drain a few cycles later.
   task automatic wait_drained();
     int unsigned limit = 0;
-    while ((items.size() != 0 || m_axis_tvalid || u_out.u_drain.active || u_out.burst_valid) && limit < 200000) begin
+    int unsigned quiet = 0;
+    while (quiet < 64 && limit < 200000) begin
       @(posedge clk);
       limit++;
+      if (items.size() != 0 || dec.valid || m_axis_tvalid || u_out.u_drain.active || u_out.burst_valid) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
     end
-    wait_cycles(40);
   endtask
 
   task automatic wait_state(int unsigned ch, int unsigned state, int unsigned limit = 200000);

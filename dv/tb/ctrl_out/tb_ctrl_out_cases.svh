@@ -26,13 +26,17 @@ task automatic do_reset(int unsigned cycles);
   rst_n = 1'b1;
 endtask
 
-task automatic case_reset_values();
+// A sample can arrive in the first cycles after a reset in traffic, so SAMPLE_COUNT is left out
+// there.
+task automatic case_reset_values(bit with_samples = 1'b1);
   rd_expect(16'(RDM_ID), RDM_ID_VALUE, "ID");
   rd_expect(16'(RDM_BUILD), (32'(POOL_PAGES) << RDM_BUILD_PAGES_SHIFT) | (32'(RATE_BUDGET) << RDM_BUILD_RATE_SHIFT) |
             32'(NUM_CH), "BUILD");
   rd_expect(16'(RDM_IRQ_STATUS), RDM_IRQ_STATUS_RESET, "IRQ_STATUS");
   rd_expect(16'(RDM_IRQ_ENABLE), RDM_IRQ_ENABLE_RESET, "IRQ_ENABLE");
-  rd_expect(16'(RDM_SAMPLE_COUNT), RDM_SAMPLE_COUNT_RESET, "SAMPLE_COUNT");
+  if (with_samples) begin
+    rd_expect(16'(RDM_SAMPLE_COUNT), RDM_SAMPLE_COUNT_RESET, "SAMPLE_COUNT");
+  end
   rd_expect(16'(RDM_RATE_USED), RDM_RATE_USED_RESET, "RATE_USED");
   rd_expect(16'(RDM_PAGES_USED), RDM_PAGES_USED_RESET, "PAGES_USED");
   rd_expect(16'(RDM_DROP_COUNT), RDM_DROP_COUNT_RESET, "DROP_COUNT");
@@ -195,14 +199,18 @@ task automatic case_apply_paths();
   check((data & RDM_IRQ_INTERNAL_OVERFLOW) != 0, "late report sets INTERNAL_OVERFLOW");
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 
-  // flush in WAIT_IDLE replaces the commit, and a later report is ignored
+  // flush in WAIT_IDLE replaces the commit with the frozen set, and a later report is ignored
+  wr(ch_reg(3, RDM_SH_CTRL), mirror[3][0] & ~RDM_SH_CTRL_BANK_MASK | (32'd2 << RDM_SH_CTRL_BANK_SHIFT));
+  mirror[3][0] = mirror[3][0] & ~RDM_SH_CTRL_BANK_MASK | (32'd2 << RDM_SH_CTRL_BANK_SHIFT);
   commit_expect(3, 1'b0, 1'b1);
   wait_cycles(3 * spacing);
+  wr(ch_reg(3, RDM_SH_CTRL), mirror[3][0] & ~RDM_SH_CTRL_BANK_MASK, 1'b1, "shadow write after the commit");
   commit_expect(3, 1'b1, 1'b1);
   park_report(3, tb_count);
   wait_state(3, RDM_APPLY_IDLE);
   rd_expect(ch_reg(3, RDM_CH_PARK_STAMP), 32'h0, "PARK_STAMP after an ignored report");
   rd_expect(ch_reg(3, RDM_CH_RESTART_STAMP), inject_stamp[3] + 1, "RESTART_STAMP after flush");
+  rd_expect(ch_reg(3, RDM_CH_STATE), 32'h10 | (32'd1 << 5) | (32'd2 << 8), "flush applied the committed bank");
 
   // IN_FLIGHT refuses everything
   items_hold = 1'b1;
@@ -215,6 +223,88 @@ task automatic case_apply_paths();
   wr(ch_reg(4, RDM_SH_CTRL), mirror[4][0], 1'b1, "shadow write in IN_FLIGHT");
   items_hold = 1'b0;
   wait_state(4, RDM_APPLY_IDLE);
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
+// PARK REPORT AND FLUSH
+// A park report pulsed during the access phase of a command: in its first cycle, a given number
+// of cycles later, or in the cycle PREADY is high.
+typedef enum {
+  REPORT_FIRST,
+  REPORT_LATER,
+  REPORT_AT_READY
+} report_at_e;
+
+task automatic report_in_access(int unsigned ch, int unsigned stamp, report_at_e at, int unsigned later = 0);
+  wait (psel && penable);
+  if (at == REPORT_LATER) begin
+    repeat (later) @(posedge clk);
+    #1;
+  end else if (at == REPORT_AT_READY) begin
+    do @(negedge clk); while (!pready);
+  end
+  park.report_valid = 1'b1;
+  park.report_ch    = CH_W'(ch);
+  park.report_stamp = STAMP_W'(stamp);
+  @(posedge clk);
+  #1;
+  park.report_valid = 1'b0;
+endtask
+
+// The channel waits in WAIT_IDLE, and the command meets its park report.
+task automatic race_case(int unsigned ch, logic [31:0] command_word, report_at_e at, int unsigned later,
+                         bit exp_err, bit report_taken, string what);
+  logic [31:0] data;
+  bit          err;
+  int unsigned stamp;
+  commit_expect(ch, 1'b0, 1'b1);
+  wait_cycles(2 * spacing);
+  @(negedge clk);
+  while (sched.sample_valid) @(negedge clk);
+  stamp = tb_count - 2;
+  if (report_taken) begin
+    expect_valid[ch]  = 1'b1;
+    expect_flush[ch]  = 1'b0;
+    expect_inject[ch] = stamp + D_APPLY;
+  end
+  fork
+    apb(1'b1, 16'(RDM_COMMAND), command_word, data, err);
+    report_in_access(ch, stamp, at, later);
+  join
+  check(err == exp_err, $sformatf("%s: PSLVERR %0d, expected %0d", what, err, exp_err));
+  if (!err) begin
+    last_command_stamp = apb_done_count;
+    expect_valid[ch]   = 1'b1;
+    expect_flush[ch]   = 1'b1;
+    expect_inject[ch]  = apb_done_count;
+  end
+  wait_state(ch, RDM_APPLY_IDLE);
+  check(!expect_valid[ch], $sformatf("%s: marker still expected", what));
+  if (report_taken) begin
+    rd_expect(ch_reg(ch, RDM_CH_PARK_STAMP), stamp, {what, ": PARK_STAMP"});
+    rd_expect(ch_reg(ch, RDM_CH_RESTART_STAMP), stamp + D_APPLY + 1, {what, ": RESTART_STAMP"});
+  end else begin
+    rd_expect(ch_reg(ch, RDM_CH_RESTART_STAMP), last_command_stamp + 1, {what, ": RESTART_STAMP"});
+  end
+endtask
+
+task automatic case_report_races();
+  int unsigned injections_before;
+  logic [31:0] data;
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+
+  // a FLUSH refused for its channel number takes nothing from the channel named by its low bits
+  injections_before = injections;
+  race_case(5, 32'(5 + NUM_CH) | RDM_COMMAND_FLUSH, REPORT_FIRST, 0, 1'b1, 1'b1, "flush past NUM_CH");
+  race_case(5, 32'(5) | RDM_COMMAND_FLUSH | RDM_COMMAND_COMMIT, REPORT_FIRST, 0, 1'b1, 1'b1, "flush with both bits");
+
+  // an accepted FLUSH meets the report in its first cycle, later, and in its PREADY cycle
+  race_case(5, 32'(5) | RDM_COMMAND_FLUSH, REPORT_FIRST, 0, 1'b1, 1'b1, "report in the first cycle of a flush");
+  race_case(7, 32'(7) | RDM_COMMAND_FLUSH, REPORT_LATER, 3, 1'b1, 1'b1, "report during a flush");
+  race_case(7, 32'(7) | RDM_COMMAND_FLUSH, REPORT_AT_READY, 0, 1'b0, 1'b0, "report with the flush's PREADY");
+  check(injections - injections_before == 5, $sformatf("%0d markers for five applies", injections - injections_before));
+  rd(16'(RDM_IRQ_STATUS), data);
+  check((data & RDM_IRQ_INTERNAL_OVERFLOW) == 0, "no overflow from the races");
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 endtask
 
@@ -317,6 +407,104 @@ task automatic case_counters();
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 endtask
 
+// COUNTER EVENTS EVERY CYCLE
+// Fade onsets and overruns arrive in every cycle while the host reads and clears. Each expected
+// value counts the events before the first access cycle, from the first cycle of the last clear.
+int unsigned fade_log_cycle [$];
+int unsigned fade_log_ch [$];
+int unsigned overrun_cycles [$];
+
+function automatic int unsigned fades_between(int unsigned ch, int unsigned from, int unsigned stop);
+  int unsigned count = 0;
+  foreach (fade_log_cycle[index]) begin
+    if (fade_log_ch[index] == ch && fade_log_cycle[index] >= from && fade_log_cycle[index] < stop) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+function automatic int unsigned overruns_between(int unsigned from, int unsigned stop);
+  int unsigned count = 0;
+  foreach (overrun_cycles[index]) begin
+    if (overrun_cycles[index] >= from && overrun_cycles[index] < stop) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+task automatic case_events_every_cycle(int unsigned cycles);
+  int unsigned cleared_at [NUM_CH];
+  int unsigned overrun_cleared_at;
+  bit          running = 1'b1;
+  logic [31:0] data;
+  fade_log_cycle.delete();
+  fade_log_ch.delete();
+  overrun_cycles.delete();
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    wr(ch_reg(ch, RDM_CH_FADE_ONSETS), 32'h0);
+  end
+  wr(16'(RDM_OVERRUN_COUNT), 32'h0);
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    rd_expect(ch_reg(ch, RDM_CH_FADE_ONSETS), 32'd0, "FADE_ONSETS before the run");
+    cleared_at[ch] = cycle;
+  end
+  overrun_cleared_at = cycle;
+  fork
+    begin
+      // channel 2 takes half the events, so that its low byte wraps several times
+      for (int unsigned step = 0; step < cycles; step++) begin
+        int unsigned ch = ($urandom_range(0, 1) == 0) ? 2 : $urandom_range(0, NUM_CH - 1);
+        @(posedge clk);
+        #1;
+        evt.fade_onset = 1'b1;
+        evt.fade_ch    = CH_W'(ch);
+        sched.overrun  = 1'b1;
+        fade_log_cycle.push_back(cycle);
+        fade_log_ch.push_back(ch);
+        overrun_cycles.push_back(cycle);
+      end
+      @(posedge clk);
+      #1;
+      evt.fade_onset = 1'b0;
+      sched.overrun  = 1'b0;
+      running        = 1'b0;
+    end
+    begin
+      while (running) begin
+        int unsigned ch = $urandom_range(0, NUM_CH - 1);
+        int unsigned pick = $urandom_range(0, 9);
+        if (pick == 0) begin
+          wr(ch_reg(ch, RDM_CH_FADE_ONSETS), 32'h0);
+          cleared_at[ch] = apb_first_cycle;
+        end else if (pick == 1) begin
+          rd(16'(RDM_OVERRUN_COUNT), data);
+          check(data == overruns_between(overrun_cleared_at, apb_first_cycle),
+                $sformatf("OVERRUN_COUNT %0d, expected %0d", data, overruns_between(overrun_cleared_at, apb_first_cycle)));
+        end else if (pick == 2) begin
+          wr(16'(RDM_OVERRUN_COUNT), 32'h0);
+          overrun_cleared_at = apb_first_cycle;
+        end else begin
+          rd(ch_reg(ch, RDM_CH_FADE_ONSETS), data);
+          check(data == fades_between(ch, cleared_at[ch], apb_first_cycle),
+                $sformatf("channel %0d FADE_ONSETS %0d under events every cycle, expected %0d", ch, data,
+                          fades_between(ch, cleared_at[ch], apb_first_cycle)));
+        end
+      end
+    end
+  join
+  wait_cycles(8);
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    rd_expect(ch_reg(ch, RDM_CH_FADE_ONSETS), fades_between(ch, cleared_at[ch], cycle), "FADE_ONSETS after the run");
+  end
+  rd_expect(16'(RDM_OVERRUN_COUNT), overruns_between(overrun_cleared_at, cycle), "OVERRUN_COUNT after the run");
+  check(fades_between(2, 0, cycle) > 512, "channel 2 low byte wrapped");
+  rd(16'(RDM_IRQ_STATUS), data);
+  check((data & RDM_IRQ_INTERNAL_OVERFLOW) == 0, "INTERNAL_OVERFLOW after events every cycle");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
 // INTERRUPT
 task automatic raise(int unsigned cause);
   case (cause)
@@ -383,6 +571,7 @@ task automatic case_reset_in_traffic();
   rd_expect(16'(RDM_IRQ_STATUS), 32'h0, "IRQ_STATUS after reset");
   rd_expect(ch_reg(3, RDM_CH_STATE), 32'h0, "STATE after reset");
   rd_expect(ch_reg(3, RDM_CH_QUOTA), 32'h0, "QUOTA after reset");
+  case_reset_values(1'b0);
   // every channel is disabled again, so a burst has no quota and is dropped whole
   send_burst(3, 10, 0);
   wait_items_done();
@@ -404,10 +593,12 @@ initial begin
   case_admission();
   case_bank_locks();
   case_apply_paths();
+  case_report_races();
   case_live_sink(60, 60);
   case_live_sink(40, 100);
   case_stall();
   case_counters();
+  case_events_every_cycle(3000);
   case_irq();
   case_reset_in_traffic();
   check(apb_max_wait < 256, $sformatf("longest APB wait %0d cycles", apb_max_wait));
