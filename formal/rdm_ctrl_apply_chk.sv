@@ -101,7 +101,6 @@ module rdm_ctrl_apply_chk #(
   logic                 write_ok;
   logic                 write_refused;
   logic [NUM_CH-1:0]    cmd_ok;        // accepted COMMAND of the channel completes
-  logic [NUM_CH-1:0]    flush_access;  // a FLUSH of the channel is in its access phase
   logic                 cmd_flush;
 
   assign access_first  = psel && penable && !access_open;
@@ -131,8 +130,6 @@ module rdm_ctrl_apply_chk #(
     for (int ch = 0; ch < NUM_CH; ch++) begin
       start_state[ch]  = access_first ? state[ch] : start_state_q[ch];
       cmd_ok[ch]       = write_ok && is_command && (pwdata[5:0] == 6'(ch));
-      flush_access[ch] = psel && penable && pwrite && is_command && cmd_flush &&
-                         (pwdata[5:0] == 6'(ch));
     end
   end
 
@@ -305,45 +302,73 @@ module rdm_ctrl_apply_chk #(
   end
 
   // LOST REPORTS
-  // A report that meets WAIT_IDLE and is not taken must be covered by a FLUSH of the same channel
-  // that is then accepted.
-  logic [NUM_CH-1:0] flush_access_q;
-  logic [NUM_CH-1:0] flush_refused_q;
-  logic              access_done_q;
-  logic [NUM_CH-1:0] report_ignored;
-  logic [NUM_CH-1:0] ignored_open;   // ignored report waits for its flush to complete
-  logic [NUM_CH-1:0] ignored_pending;
+  // A report that meets WAIT_IDLE is taken, unless an accepted FLUSH of its channel completes in
+  // the same cycle, which also leaves WAIT_IDLE.
   logic [NUM_CH-1:0] report_lost;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      report_ignored[ch]  = report_q[ch] && (state[ch] == AP_WAIT_IDLE);
-      ignored_pending[ch] = ignored_open[ch] || (report_ignored[ch] && !access_done_q);
-      report_lost[ch]     = (report_ignored[ch] && (!flush_access_q[ch] || flush_refused_q[ch])) ||
-                            (ignored_pending[ch] && write_refused && is_command);
+      report_lost[ch] = report_q[ch] && (state[ch] == AP_WAIT_IDLE);
     end
   end
 
+  // COMMAND STATE CHECK
+  // A command is checked against the state of its first access cycle and must still find an
+  // allowed state when it completes.
+  logic [NUM_CH-1:0] command_bad;
+
+  function automatic logic command_allowed(apply_state_e now, logic flush);
+    return (now == AP_IDLE) || (flush && now == AP_WAIT_IDLE);
+  endfunction
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      command_bad[ch] = cmd_ok[ch] && !(command_allowed(start_state[ch], cmd_flush) &&
+                                        command_allowed(state[ch], cmd_flush));
+    end
+  end
+
+  // PROGRESS
+  // Samples accepted while a channel waits in WAIT_INJECT. Its marker must issue before sample
+  // D_APPLY + 1 of the wait after a park report, and before the second after a direct command.
+  localparam int unsigned WAITED_W = 8;
+
+  logic [WAITED_W-1:0] waited [NUM_CH];
+  logic [NUM_CH-1:0]   direct_wait;
+  logic [NUM_CH-1:0]   progress_bad;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flush_access_q  <= '0;
-      flush_refused_q <= '0;
-      access_done_q   <= 1'b0;
-      ignored_open    <= '0;
-    end else begin
-      flush_access_q  <= flush_access;
-      flush_refused_q <= flush_access & {NUM_CH{write_refused}};
-      access_done_q   <= access_done;
+      direct_wait <= '0;
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        ignored_open[ch] <= ignored_pending[ch] && !access_done;
+        waited[ch] <= '0;
       end
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (cmd_ok[ch]) begin
+          direct_wait[ch] <= cmd_flush || !active_en[ch];
+        end else if (report_here[ch] && state[ch] == AP_WAIT_IDLE) begin
+          direct_wait[ch] <= 1'b0;
+        end
+        if (state[ch] != AP_WAIT_INJECT) begin
+          waited[ch] <= '0;
+        end else if (sample_valid && waited[ch] != '1) begin
+          waited[ch] <= waited[ch] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      progress_bad[ch] = sample_valid && (state[ch] == AP_WAIT_INJECT) && !inject_here[ch] &&
+                         (32'(waited[ch]) >= (direct_wait[ch] ? 1 : D_APPLY));
     end
   end
 
 `ifdef FORMAL
   // STATE STEPS
   apply_state_e      expect_q [NUM_CH];
-  apply_state_e      also_q   [NUM_CH];  // second legal outcome of a report during a flush
   logic              stepped;
 
   function automatic apply_state_e next_state(apply_state_e now, logic command, logic flush,
@@ -366,26 +391,24 @@ module rdm_ctrl_apply_chk #(
     for (int ch = 0; ch < NUM_CH; ch++) begin
       expect_q[ch] <= next_state(state[ch], cmd_ok[ch], cmd_flush, active_en[ch], report_here[ch],
                                  inject_here[ch], retire_here[ch]);
-      also_q[ch]   <= next_state(state[ch], cmd_ok[ch], cmd_flush, active_en[ch],
-                                 report_here[ch] && !flush_access[ch], inject_here[ch],
-                                 retire_here[ch]);
     end
   end
 
-  // An accepted command in IN_FLIGHT has no legal outcome, so it is made to fail the step check.
+  // A command accepted in a state that does not allow it fails the step check.
   logic [NUM_CH-1:0] step_bad;
-  logic [NUM_CH-1:0] command_in_flight_q;
+  logic [NUM_CH-1:0] command_bad_q;
 
   always_ff @(posedge clk) begin
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      command_in_flight_q[ch] <= cmd_ok[ch] && (state[ch] == AP_IN_FLIGHT);
+    if (!rst_n) begin
+      command_bad_q <= '0;
+    end else begin
+      command_bad_q <= command_bad;
     end
   end
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      step_bad[ch] = stepped && (command_in_flight_q[ch] ||
-                                 !(state[ch] == expect_q[ch] || state[ch] == also_q[ch]));
+      step_bad[ch] = stepped && (command_bad_q[ch] || state[ch] != expect_q[ch]);
     end
   end
 
@@ -476,6 +499,7 @@ module rdm_ctrl_apply_chk #(
   report_not_lost:   assert property (@(posedge clk) disable iff (!rst_n) report_lost == '0);
   retire_to_idle:    assert property (@(posedge clk) disable iff (!rst_n) apply_done_bad == '0);
   marker_handoff:    assert property (@(posedge clk) disable iff (!rst_n) handoff_bad == '0);
+  progress:          assert property (@(posedge clk) disable iff (!rst_n) progress_bad == '0);
 
   // INDUCTION HELPERS
   // These tie the model above to the wait counters of the sequencer, so that k-induction closes on
@@ -514,6 +538,19 @@ module rdm_ctrl_apply_chk #(
     helper_wait:  assert property (@(posedge clk) disable iff (!rst_n) wait_ok);
     helper_owed:  assert property (@(posedge clk) disable iff (!rst_n)
                                    owed[ch] == (state[ch] inside {AP_WAIT_IDLE, AP_WAIT_INJECT}));
+
+    // Samples waited and samples left add up to the distance of the park report.
+    logic progress_ok;
+
+    assign progress_ok = (!(state[ch] inside {AP_IDLE, AP_WAIT_IDLE}) || waited[ch] == '0) &&
+                         (state[ch] != AP_WAIT_INJECT ||
+                          (direct_wait[ch] ?
+                               (waited[ch] <= 8'd1 && wait_left == '0 && (inject_due[ch] || waited[ch] == '0)) :
+                           inject_due[ch] ?
+                               (32'(waited[ch]) <= D_APPLY) :
+                               (32'(waited[ch]) + 32'(wait_left) < D_APPLY)));
+
+    helper_progress: assert property (@(posedge clk) disable iff (!rst_n) progress_ok);
   end
 
   // The watched store word follows the model, and a unit read of it carries the committed value
@@ -530,19 +567,19 @@ module rdm_ctrl_apply_chk #(
   assign watch_addr    = {watch_ch, watch_word};
   logic                 store_pending;  // accepted write of the watched word waits for PREADY
 
-  assign store_pending = rdm_ctrl.apb_state == 4'd9 && !rdm_ctrl.done_error && rdm_ctrl.req_write &&
+  assign store_pending = u_regs.apb_state == 4'd9 && !u_regs.done_error && u_regs.req_write &&
                          is_shadow && pwrite && watched(shadow_idx, shadow_word);
   assign store_expect  = store_pending ? pwdata : written_value[0];
   assign store_ok      = !(written_known[0] || store_pending) ||
                          u_shadow.u_store.g_flop.mem[watch_addr] == store_expect;
   assign frozen_ok     = !committed_known[0] || state[watch_ch] == AP_IDLE || watch_word >= 4'(SET_WORDS) ||
                          (written_known[0] && written_value[0] == committed_value[0]);
-  assign request_ok    = (rdm_ctrl.apb_state != 4'd1 || (is_shadow && psel && penable && !rdm_ctrl.done_error)) &&
-                         ((rdm_ctrl.apb_state == 4'd0) || !is_shadow ||
-                          (rdm_ctrl.req_ch == shadow_idx && rdm_ctrl.req_word == shadow_word &&
-                           rdm_ctrl.req_wdata == pwdata && rdm_ctrl.req_write == pwrite &&
-                           (rdm_ctrl.apb_state inside {4'd1, 4'd9}))) &&
-                         (!((rdm_ctrl.apb_state == 4'd1 || (rdm_ctrl.apb_state == 4'd9 && !rdm_ctrl.done_error)) &&
+  assign request_ok    = (u_regs.apb_state != 4'd1 || (is_shadow && psel && penable && !u_regs.done_error)) &&
+                         ((u_regs.apb_state == 4'd0) || !is_shadow ||
+                          (u_regs.req_ch == shadow_idx && u_regs.req_word == shadow_word &&
+                           u_regs.req_wdata == pwdata && u_regs.req_write == pwrite &&
+                           (u_regs.apb_state inside {4'd1, 4'd9}))) &&
+                         (!((u_regs.apb_state == 4'd1 || (u_regs.apb_state == 4'd9 && !u_regs.done_error)) &&
                             is_shadow && pwrite) ||
                           (start_state_q[shadow_idx] == AP_IDLE && state[shadow_idx] == AP_IDLE));
 
@@ -562,13 +599,13 @@ module rdm_ctrl_apply_chk #(
 
   assign host_reads    = 3'(u_shadow.read1_valid && u_shadow.read1_owner == 2'd3) +
                          3'(u_shadow.read2_valid && u_shadow.read2_owner == 2'd3);
-  assign command_reads = rdm_ctrl.cmd_issued - rdm_ctrl.cmd_returned;
-  assign host_read_ok  = (rdm_ctrl.apb_state == 4'd5) ?
-                             (host_reads == command_reads && rdm_ctrl.cmd_returned <= rdm_ctrl.cmd_issued &&
-                              rdm_ctrl.cmd_issued <= 3'd6) :
-                         (rdm_ctrl.apb_state == 4'd0) ?
+  assign command_reads = u_regs.cmd_issued - u_regs.cmd_returned;
+  assign host_read_ok  = (u_regs.apb_state == 4'd5) ?
+                             (host_reads == command_reads && u_regs.cmd_returned <= u_regs.cmd_issued &&
+                              u_regs.cmd_issued <= 3'd6) :
+                         (u_regs.apb_state == 4'd0) ?
                              !(u_shadow.read1_valid && u_shadow.read1_owner == 2'd3) :
-                         ((rdm_ctrl.apb_state == 4'd1 && !rdm_ctrl.req_write) || rdm_ctrl.apb_state == 4'd9 ||
+                         ((u_regs.apb_state == 4'd1 && !u_regs.req_write) || u_regs.apb_state == 4'd9 ||
                           host_reads == '0);
 
   helper_store: assert property (@(posedge clk) disable iff (!rst_n)
@@ -620,8 +657,7 @@ module rdm_ctrl_apply_chk #(
       else $error("rdm_ctrl: channel %0d took the wrong state on a command", ch);
 
     state_wait_idle: assert property (
-        state[ch] == AP_WAIT_IDLE && (cmd_ok[ch] || report_here[ch] && !flush_access[ch]) |=>
-        state[ch] == AP_WAIT_INJECT)
+        state[ch] == AP_WAIT_IDLE && (cmd_ok[ch] || report_here[ch]) |=> state[ch] == AP_WAIT_INJECT)
       else $error("rdm_ctrl: channel %0d missed a park report or flush", ch);
 
     state_park_hold: assert property (
@@ -636,8 +672,8 @@ module rdm_ctrl_apply_chk #(
         state[ch] == AP_IN_FLIGHT |=> state[ch] == ($past(retire_here[ch]) ? AP_IDLE : AP_IN_FLIGHT))
       else $error("rdm_ctrl: channel %0d left IN_FLIGHT without its retirement", ch);
 
-    no_command_in_flight: assert property (!(cmd_ok[ch] && state[ch] == AP_IN_FLIGHT))
-      else $error("rdm_ctrl: channel %0d accepted a command in IN_FLIGHT", ch);
+    command_state: assert property (!command_bad[ch])
+      else $error("rdm_ctrl: channel %0d accepted a command in a state that refuses it", ch);
 
     due_after_flush: assert property (due_from_direct[ch] |=> due_rise[ch])
       else $error("rdm_ctrl: channel %0d marker not due at the sample after its command", ch);
@@ -656,6 +692,9 @@ module rdm_ctrl_apply_chk #(
 
     retire_to_idle: assert property (retire_here[ch] && state[ch] == AP_IN_FLIGHT |=> ##1 irq_status[IRQ_APPLY_DONE])
       else $error("rdm_ctrl: channel %0d retirement did not raise APPLY_DONE", ch);
+
+    progress: assert property (!progress_bad[ch])
+      else $error("rdm_ctrl: channel %0d marker not issued within its bound of samples", ch);
 
     marker_handoff_due: assert property (inject_here[ch] |=> !inject_due[ch])
       else $error("rdm_ctrl: channel %0d injection still due after its marker", ch);

@@ -200,16 +200,6 @@ module rdm_ctrl_formal #(
   env_report_ch:    assume property (@(posedge clk) !report_valid || 32'(report_ch) < NUM_CH);
   env_report_stamp: assume property (@(posedge clk) !report_valid || (report_age != '0 && !report_age[15]));
 
-`ifdef FORMAL_NO_FLUSH_RACE
-  // The reduced environment keeps park reports away from FLUSH accesses, where the control unit
-  // has the two races that the README describes.
-  logic flush_access;
-
-  assign flush_access = psel && penable && pwrite && (paddr[15:2] == 14'h0005) && pwdata[9];
-
-  env_no_flush_race: assume property (@(posedge clk) !(report_valid && flush_access));
-`endif
-
   // OUTPUT
   // Only a marker that has issued can retire, once.
   logic [NUM_CH-1:0] in_flight;
@@ -231,7 +221,6 @@ module rdm_ctrl_formal #(
   env_retire: assume property (@(posedge clk) !retire_valid ||
                                (32'(retire_ch) < NUM_CH && in_flight[retire_ch[IDX_W-1:0]]));
 
-`ifdef FORMAL_NO_FLUSH_RACE
   // Induction helper: the output model and the sequencer agree on which markers are in flight.
   logic [NUM_CH-1:0] flight_state;
 
@@ -250,24 +239,29 @@ module rdm_ctrl_formal #(
   logic             command_regs_ok;
   logic             command_state_ok;
 
-  assign command_phase    = (u_ctrl.apb_state inside {4'd5, 4'd6, 4'd7, 4'd8}) ||
-                            (u_ctrl.apb_state == 4'd9 && u_ctrl.cmd_accept);
+  assign command_phase    = (u_ctrl.u_regs.apb_state inside {4'd5, 4'd6, 4'd7, 4'd8}) ||
+                            (u_ctrl.u_regs.apb_state == 4'd9 && u_ctrl.u_regs.cmd_accept);
   assign command_write    = pwrite && (paddr[15:2] == 14'h0005);
-  assign command_ch       = u_ctrl.req_ch;
-  assign command_regs_ok  = (u_ctrl.apb_state == 4'd0) || !command_write ||
-                            (u_ctrl.req_ch == pwdata[IDX_W-1:0] && u_ctrl.req_flush == pwdata[9]);
+  assign command_ch       = u_ctrl.u_regs.req_ch;
+  assign command_regs_ok  = (u_ctrl.u_regs.apb_state == 4'd0) || !command_write ||
+                            (u_ctrl.u_regs.req_ch == pwdata[IDX_W-1:0] && u_ctrl.u_regs.req_flush == pwdata[9]);
+  // A FLUSH whose channel took its park report during the access may find any later state, and
+  // is then refused.
   assign command_state_ok = !command_phase ||
-                            (command_write && u_ctrl.is_command_done && 32'(pwdata[5:0]) < NUM_CH &&
+                            (command_write && u_ctrl.u_regs.is_command_done && 32'(pwdata[5:0]) < NUM_CH &&
                              (pwdata[8] != pwdata[9]) &&
-                             (u_ctrl.u_apply_chk.start_state_q[command_ch] == u_ctrl.state[command_ch]) &&
-                             ((u_ctrl.state[command_ch] == AP_IDLE) ||
-                              (u_ctrl.req_flush && u_ctrl.state[command_ch] == AP_WAIT_IDLE)));
+                             (u_ctrl.u_regs.overtaken ?
+                                  (u_ctrl.u_regs.req_flush && !u_ctrl.u_regs.cmd_accept &&
+                                   u_ctrl.u_apply_chk.start_state_q[command_ch] == AP_WAIT_IDLE) :
+                                  ((u_ctrl.u_apply_chk.start_state_q[command_ch] == u_ctrl.state[command_ch]) &&
+                                   ((u_ctrl.state[command_ch] == AP_IDLE) ||
+                                    (u_ctrl.u_regs.req_flush && u_ctrl.state[command_ch] == AP_WAIT_IDLE)))));
 
   helper_apb_open:  assert property (@(posedge clk) disable iff (!rst_n)
-                                     (u_ctrl.apb_state != 4'd0) == (psel && penable && wait_q));
+                                     (u_ctrl.u_regs.apb_state != 4'd0) == (psel && penable && wait_q));
   helper_cmd_regs:  assert property (@(posedge clk) disable iff (!rst_n) command_regs_ok &&
-                                     (u_ctrl.apb_state == 4'd0 ||
-                                      u_ctrl.is_command_done == (command_write && pstrb == 4'hF)));
+                                     (u_ctrl.u_regs.apb_state == 4'd0 ||
+                                      u_ctrl.u_regs.is_command_done == (command_write && pstrb == 4'hF)));
   helper_cmd_state: assert property (@(posedge clk) disable iff (!rst_n) command_state_ok);
   helper_samples:   assert property (@(posedge clk) disable iff (!rst_n)
                                      u_ctrl.u_sample_count.carry ==
@@ -275,12 +269,11 @@ module rdm_ctrl_formal #(
                                       u_ctrl.sample_count[15:0] == 16'hFFFF,
                                       u_ctrl.sample_count[7:0] == 8'hFF});
   helper_cmd_done:  assert property (@(posedge clk) disable iff (!rst_n)
-                                     (u_ctrl.apb_state == 4'd0 || !command_write ||
-                                      u_ctrl.apb_state inside {4'd5, 4'd6, 4'd7, 4'd8, 4'd9}) &&
-                                     (!u_ctrl.cmd_accept || (u_ctrl.apb_state == 4'd9 && command_write)) &&
-                                     (u_ctrl.apb_state != 4'd9 || !command_write ||
-                                      u_ctrl.cmd_accept == !u_ctrl.done_error));
-`endif
+                                     (u_ctrl.u_regs.apb_state == 4'd0 || !command_write ||
+                                      u_ctrl.u_regs.apb_state inside {4'd5, 4'd6, 4'd7, 4'd8, 4'd9}) &&
+                                     (!u_ctrl.u_regs.cmd_accept || (u_ctrl.u_regs.apb_state == 4'd9 && command_write)) &&
+                                     (u_ctrl.u_regs.apb_state != 4'd9 || !command_write ||
+                                      u_ctrl.u_regs.cmd_accept == !u_ctrl.u_regs.done_error));
 
   // SHADOW CLIENTS
   env_unit_ch: assume property (@(posedge clk) 32'(unit_ch[0]) < NUM_CH && 32'(unit_ch[1]) < NUM_CH &&
