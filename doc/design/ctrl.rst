@@ -7,6 +7,24 @@ and the event counters. Everything a channel needs every cycle (enables,
 rates, banks, quotas, apply states) is held in reset flops, and the larger
 tables sit behind the RAM wrappers.
 
+==================  =========================================================
+module              contents
+==================  =========================================================
+rdm_ctrl            sample counter and the connections of the parts below
+rdm_ctrl_regs       APB decode and access sequence, set checks and quota,
+                    register read data, IRQ_STATUS, IRQ_ENABLE, DROP_COUNT
+                    and OVERRUN_COUNT
+rdm_ctrl_shadow     shadow store and its four ports
+rdm_ctrl_apply      apply handshake, active and pending sets, stamp tables
+rdm_ctrl_admit      admission scan
+rdm_ctrl_count      one table of per-channel counters
+==================  =========================================================
+
+The register block talks to the rest of control only through
+``rdm_ctrl_reg_if``. It drives the host requests (shadow port, command, stamp
+and counter operations, admission candidate) and reads the channel status and
+the interrupt causes.
+
 APB access
 ----------
 
@@ -72,6 +90,15 @@ the channel to IDLE and sets APPLY_DONE.
 The unit adds no cycle to the latency that D_APPLY covers. A report is turned
 into a sample count in the cycle it arrives.
 
+A report is taken whenever its channel is in WAIT_IDLE. The only exception is
+the completion cycle of an accepted FLUSH of the same channel, where the flush
+moves the channel to WAIT_INJECT and the report is dropped. The register
+block keeps one ``overtaken`` flag for the command in progress. It is set when
+the channel named by the command takes a report during the access, and a set
+flag refuses the command at completion. In the first access cycle the request
+registers still hold the previous access, so that cycle compares the report
+with the channel field of PWDATA.
+
 Admission
 ---------
 
@@ -88,12 +115,28 @@ MAX_BLOCKS·(R·C − 2), then the page count of the specification.
 Counters
 --------
 
-Each per-channel counter table is a RAM with one read-modify-write pipeline
-and forwarding between back-to-back updates. Events and host operations
-enter through one register stage together, which keeps their order and keeps
-the APB decode off the RAM read address. A host read or clear then takes the
-pipeline slot first and an event that meets it waits one cycle, so a read
-returns the count before the event and a clear leaves a count of 1.
+Each per-channel counter table keeps the low byte of every counter in flops
+and the upper 24 bits in a RAM. An event increments its channel's low byte at
+once, through one shared 8-bit adder behind a channel mux, so events that
+arrive in every cycle are all counted. When a low byte wraps, the channel's
+carry bit is set. A read-modify-write pipeline on the RAM adds waiting
+carries, lowest channel first, in every cycle that no host operation needs
+the RAM.
+
+Events and host operations enter through one register stage together, which
+keeps their order and keeps the APB decode off the counter select. A read
+takes the RAM slot and, in the same cycle, a snapshot of the low byte and the
+carry bit of its channel. Both still exclude the event of the access cycle,
+so a read returns the count before it. The read data is the RAM word, plus
+one if the carry was waiting, above the low byte. A clear writes zero to the
+RAM word, drops the carry and sets the low byte to 1 if an event of the same
+channel is counted in that cycle, and to 0 otherwise.
+
+A carry waits at most until the carries ahead of it are written. Host
+operations take at most one RAM slot in four cycles, and a channel sets a new
+carry only after 256 more of its own events, so a carry is always written long
+before the next one of its channel. A carry that finds the previous one still
+waiting sets INTERNAL_OVERFLOW and fails an assertion.
 
 The slot cycle also looks up the channel's written bit and whether the update
 ahead of it writes the same channel. Both are registered, so the update cycle
@@ -106,8 +149,8 @@ clock by 1.8 ns.
 The global counters (SAMPLE_COUNT, DROP_COUNT, OVERRUN_COUNT) are flops with
 the same rules. Each counts in bytes whose carries are registered with the
 count, so an event that arrives late in the cycle starts a carry chain of at
-most eight bits. SAMPLE_COUNT is kept beside the other two and passed to the
-apply handshake.
+most eight bits. SAMPLE_COUNT is kept beside the apply handshake and passed
+to the register block.
 
 Stores
 ------
@@ -119,15 +162,16 @@ shadow store        768 × 32         shadow sets
 restart stamps      48 × 32          RESTART_STAMP
 commit stamps       48 × 32          COMMIT_STAMP
 park stamps         48 × 16          PARK_STAMP
-counters            3 × 48 × 32      BURST_COUNT, FALSE_ALARMS, FADE_ONSETS
+counters            3 × 48 × 24      BURST_COUNT, FALSE_ALARMS, FADE_ONSETS
+                                     (upper 24 bits, the low bytes are flops)
 ==================  ===============  ==================================
 
 The stamp and counter tables read back zero for a channel until it is first
 written after reset, using a written bit per channel, because their RAMs are
 not reset.
 
-The only queue is the one held event in front of each counter table. It
-cannot overflow because host accesses are at least three cycles apart.
+The only queue is the carry bit of each channel in front of each counter
+table, bounded as described under Counters.
 
 Settled here
 ------------
@@ -142,4 +186,5 @@ Settled here
 * FALSE_ALARMS counts delivered bursts. A dropped burst is counted only in
   DROP_COUNT.
 * A marker or a retirement that the handshake does not expect sets
-  INTERNAL_OVERFLOW, as does a lost counter event.
+  INTERNAL_OVERFLOW, as does a counter carry that finds the previous one of
+  its channel still waiting.
