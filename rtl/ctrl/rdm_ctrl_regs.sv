@@ -329,9 +329,13 @@ module rdm_ctrl_regs #(
   assign report_here  = core.report_taken && (core.report_ch == req_ch);
   assign set_admitted = core.cand_ok && (set_ok || !cand_enable);
 
+  // In the first access cycle the request registers still hold the previous
+  // access, so the report is compared with the channel field of PWDATA.
   always_ff @(posedge clk) begin
-    if (!rst_n || access) begin
+    if (!rst_n) begin
       overtaken <= 1'b0;
+    end else if (access) begin
+      overtaken <= core.report_taken && (core.report_ch == cmd_channel[IDX_W-1:0]);
     end else if (report_here) begin
       overtaken <= 1'b1;
     end
