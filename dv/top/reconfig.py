@@ -1,6 +1,7 @@
 import argparse
 import copy
 import os
+import shutil
 import sys
 
 import numpy as np
@@ -469,6 +470,36 @@ def commit_flush(rng):
             raise ScenarioError("channel 1 did not go through its five applies")
 
     return [CheckedRun("", scenario, expect=expect, extra=extra, refused_commands=refusals)]
+
+def refused_flush_at_park(rng):
+    """Refused COMMANDs with both COMMIT and FLUSH set, back to back on channel 0 from its
+    commit until well after the park, so that one of them meets the park report.
+
+    A refused command changes nothing, so the commit must apply at n_p + D_APPLY as if the
+    host were silent, and the next burst is compared bit-exactly.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    a = scenario.channel_set(0, 9600, 20000.0, -20.0, rows=8, cols=8, max_blocks=2)
+    scenario.command(0, 0, "COMMIT", a)
+    end = scenario.burst(0, a, 1500, blocks=2)
+    b = variant(a, rows=4, cols=8)
+    t_commit = end + 600
+    scenario.command(0, t_commit, "COMMIT", b)
+    scenario.burst(0, b, t_commit + 2500, blocks=2)
+    freeze(scenario)
+    result = model_run(scenario, 0)
+    if len(result.parks) != 1:
+        raise ScenarioError("the commit did not park")
+    n_p = result.parks[0]
+    both = COMMIT_BIT | FLUSH_BIT
+    extra = [(t, "W", COMMAND, both, 1) for t in range(t_commit, n_p + 100) for _ in range(10)]
+
+    def expect(results):
+        expect_causes(results, {0: [NORMAL, NORMAL]})
+        scenarios.expect_payload(results, scenario, 0, [(0, 0, None), (1, 1, None)])
+
+    return [CheckedRun("", scenario, expect=expect, extra=extra,
+                       refused_commands=len(extra))]
 
 
 def shadow_word(name):
@@ -1033,6 +1064,7 @@ CASES = {
     "reset_traffic": Case(reset_traffic, ("large", "small"), "ci"),
     "commit_flush": Case(commit_flush, ("large", "small"), "ci"),
     "flush_at_park": Case(flush_at_park, ("large", "small"), "ci"),
+    "refused_flush_at_park": Case(refused_flush_at_park, ("large", "small"), "ci"),
     "flush_traceback": Case(flush_traceback, ("large", "small"), "ci"),
     "admission_small": Case(admission("small"), ("small",), "ci"),
     "coef_banks": Case(coef_banks, ("large", "small"), "ci"),
@@ -1047,7 +1079,9 @@ CASES = {
 # OUTPUT
 
 def write_case_run(directory, run, case):
-    os.makedirs(directory, exist_ok=True)
+    # Files of an earlier draw, such as a channel that is gone, must not be compared.
+    shutil.rmtree(directory, ignore_errors=True)
+    os.makedirs(directory)
     if isinstance(run, ResetRun):
         results = write_reset_run(directory, run, case)
     elif isinstance(run, CheckedRun):
