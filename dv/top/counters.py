@@ -606,30 +606,38 @@ def stalled_alarms(rng, build, directory):
 
 def overrun(rng, build, directory):
     """Zero samples on two enabled channels, presented every cycle. Every sample is either
-    accepted or counted lost, and INPUT_OVERRUN follows."""
-    count = 3000
+    accepted or counted lost, and INPUT_OVERRUN follows. A reset clears the count, and the
+    channels are enabled again after it."""
+    count = 4000
+    reset = 3000
     scenario = Scenario(rng)
+    sets = {}
     for ch, hertz in ((0, -50000.0), (4, 50000.0)):
-        cs = scenario.channel_set(ch, 2400, hertz, -20.0)
-        scenario.command(ch, 0, "COMMIT", cs)
+        sets[ch] = scenario.channel_set(ch, 2400, hertz, -20.0)
+        scenario.command(ch, 0, "COMMIT", sets[ch])
     zeros = np.zeros((count, 2), dtype=np.int64)
     scenario.synthesize = lambda: zeros
     scenario.samples = zeros
     results = write_top(directory, scenario, BANKS)
     if any(result.bursts for result in results.values()):
         raise ScenarioError("the model found a burst in zeros")
+    write_lines(os.path.join(directory, "reset.txt"), "before_sample cycles", [(reset, 16)])
 
     plan = Plan(build)
     status = reg("IRQ_STATUS")
+    lost_mask = reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW
     cleared = []
-    for sample, clear in ((500, False), (1200, True), (2000, True), (count - 1, False)):
+    for sample, clear in ((500, False), (1200, True), (2000, True), (reset - 1, False),
+                          (count - 1, False)):
+        if sample == count - 1:
+            cleared = []
         plan.quiet_reads(sample)
         accepted = plan.log(sample, reg("SAMPLE_COUNT"))
         lost = plan.log(sample, reg("OVERRUN_COUNT"))
         seen = plan.log(sample, status)
-        plan.rule("sum", reads=[accepted, lost] + cleared, value=sample)
-        plan.rule("masked", read=seen, mask=reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW,
-                  value=IRQ_APPLY_DONE | IRQ_INPUT_OVERRUN)
+        presented = sample - (reset if sample > reset else 0)
+        plan.rule("sum", reads=[accepted, lost] + cleared, value=presented)
+        plan.rule("masked", read=seen, mask=lost_mask, value=IRQ_APPLY_DONE | IRQ_INPUT_OVERRUN)
         plan.rule("nonzero", read=lost)
         plan.rule("nonzero", read=accepted)
         if sample == 500:
@@ -642,10 +650,22 @@ def overrun(rng, build, directory):
             plan.read(sample, reg("OVERRUN_COUNT"), 0)
             plan.write(sample, status, IRQ_INPUT_OVERRUN)
             seen = plan.log(sample, status)
-            plan.rule("masked", read=seen, mask=reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW,
-                      value=IRQ_APPLY_DONE)
+            plan.rule("masked", read=seen, mask=lost_mask, value=IRQ_APPLY_DONE)
             plan.rule("pin", read=seen, value=0)
-    save(directory, plan, model_accesses(directory), 1)
+
+    # right after the reset, then both channels enabled again
+    plan.read(reset, reg("ID"), reg("ID_VALUE"))
+    plan.read(reset, reg("OVERRUN_COUNT"), 0)
+    plan.read(reset, reg("SAMPLE_COUNT"), 1)
+    plan.status(reset, 0, pin=0)
+    plan.read(reset, reg("IRQ_ENABLE"), 0)
+    for ch, cs in sets.items():
+        for index, word in enumerate(shadow.to_words(shadow.from_channel_set(cs))):
+            plan.write(reset + 100, channel_reg(ch, "SH_CTRL") + 4 * index, word)
+        plan.write(reset + 100, reg("COMMAND"), ch | reg("COMMAND_COMMIT"))
+    plan.write(reset + 100, reg("IRQ_ENABLE"), IRQ_INPUT_OVERRUN)
+    base = [access for access in model_accesses(directory) if access[0] < reset]
+    save(directory, plan, base, 1)
 
 
 # RESET IN MID-TRAFFIC
