@@ -172,6 +172,14 @@ module rdm_ddet
   logic signed [ZAVG_W-1:0] zbase_q;
   logic signed [ZAVG_W:0]   zdiff_i;
   logic signed [ZAVG_W:0]   zdiff_q;
+  logic [ZAVG_W:0]          zbase_i_ext;
+  logic [ZAVG_W:0]          zbase_q_ext;
+  logic [ZAVG_W:0]          zbase_i_inv;  // the subtrahend, inverted at its own width
+  logic [ZAVG_W:0]          zbase_q_inv;
+  logic [ZAVG_W-HALF_W:0]   z_high_i;     // z above the split, sign extended
+  logic [ZAVG_W-HALF_W:0]   z_high_q;
+  logic [HALF_W:0]          zd_lo_i;      // low half of z - base with its carry
+  logic [HALF_W:0]          zd_lo_q;
   logic signed [ZAVG_W-1:0] zbase_i_q;
   logic signed [ZAVG_W-1:0] zbase_q_q;
   logic signed [ZAVG_W:0]   zdiff_i_q;
@@ -409,6 +417,10 @@ module rdm_ddet
       z_hi_b_q <= mul_out_inv[ZPROD_W-1:HALF_W];
     end
     if (state == ST_ZSUM) begin
+      zd_lo_i <= (HALF_W + 1)'(z_lo_i[HALF_W-1:0]) + (HALF_W + 1)'(zbase_i_inv[HALF_W-1:0]) +
+                 (HALF_W + 1)'(1);
+      zd_lo_q <= (HALF_W + 1)'(z_lo_q[HALF_W-1:0]) + (HALF_W + 1)'(zbase_q_inv[HALF_W-1:0]) +
+                 (HALF_W + 1)'(1);
       z_i <= {z_hi_a_i + z_hi_b_i + (ZPROD_W - HALF_W)'(z_lo_i[HALF_W]), z_lo_i[HALF_W-1:0]};
       z_q <= {z_hi_a_q + z_hi_b_q + (ZPROD_W - HALF_W)'(z_lo_q[HALF_W]), z_lo_q[HALF_W-1:0]};
     end
@@ -422,19 +434,23 @@ module rdm_ddet
       zbase_i = zavg_i;
       zbase_q = zavg_q;
     end
-    zdiff_i = ((ZAVG_W + 1)'(z_i) - (ZAVG_W + 1)'(zbase_i_q)) >>> DOP_K;
-    zdiff_q = ((ZAVG_W + 1)'(z_q) - (ZAVG_W + 1)'(zbase_q_q)) >>> DOP_K;
+    zdiff_i = $signed({z_high_i + zbase_i_inv[ZAVG_W:HALF_W] +
+                       (ZAVG_W + 1 - HALF_W)'(zd_lo_i[HALF_W]), zd_lo_i[HALF_W-1:0]}) >>> DOP_K;
+    zdiff_q = $signed({z_high_q + zbase_q_inv[ZAVG_W:HALF_W] +
+                       (ZAVG_W + 1 - HALF_W)'(zd_lo_q[HALF_W]), zd_lo_q[HALF_W-1:0]}) >>> DOP_K;
   end
 
-  // The base is chosen with the products, the difference takes a cycle, and the
-  // sum two with a registered carry. The difference and sum registers load every cycle
-  // because synthesis otherwise shares one adder between ZDIFF and ZAVG behind a state
-  // decode, which misses the clock. Their inputs are steady from ZDIFF to the end of ZHIGH.
-  logic [ZAVG_W:0] zbase_i_ext;
-  logic [ZAVG_W:0] zbase_q_ext;
-
+  // The base is chosen with the products. The difference takes its low half in ZSUM and its
+  // high half in ZDIFF, and the sum takes two cycles with a registered carry.
+  // The difference and sum registers load every cycle because synthesis otherwise shares one
+  // adder between ZDIFF and ZAVG behind a state decode, which misses the clock. Their inputs
+  // are steady from ZDIFF to the end of ZHIGH.
   assign zbase_i_ext = (ZAVG_W + 1)'(zbase_i_q);
   assign zbase_q_ext = (ZAVG_W + 1)'(zbase_q_q);
+  assign zbase_i_inv = ~zbase_i_ext;
+  assign zbase_q_inv = ~zbase_q_ext;
+  assign z_high_i    = (ZAVG_W + 1 - HALF_W)'(z_i >>> HALF_W);
+  assign z_high_q    = (ZAVG_W + 1 - HALF_W)'(z_q >>> HALF_W);
 
   always_ff @(posedge clk) begin
     if (state == ST_ZMUL && mul.done) begin
