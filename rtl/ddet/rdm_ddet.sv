@@ -23,6 +23,9 @@ module rdm_ddet
   localparam int unsigned D2_W       = 13;   // residual-corrected symbol
   localparam int unsigned LIMIT_W    = 3;    // soft limiter shift
   localparam int unsigned SOFT_BITS  = 6;    // magnitude bits kept by the limiter
+  localparam int unsigned LEVEL_FRAC = 8;    // fraction bits of the slow level
+  localparam int unsigned LEVEL_K    = 5;
+  localparam int unsigned SLOW_W     = LEVEL_W + LEVEL_FRAC;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned INQ_DEPTH  = NUM_CH;
   localparam int unsigned INQ_ADDR_W = (INQ_DEPTH > 1) ? $clog2(INQ_DEPTH) : 1;
@@ -54,7 +57,7 @@ module rdm_ddet
     logic signed [Y_W-1:0]    y_q;
     logic                     present;
     logic                     track;
-    logic [LEVEL_W-1:0]       held;     // exponent held for the burst
+    logic [SLOW_W-1:0]        slow;     // slow level exponent average
   } ctx_t;
 
   localparam int unsigned CTX_W = $bits(ctx_t);
@@ -106,7 +109,8 @@ module rdm_ddet
   logic signed [Y_W-1:0]       yprev_i;
   logic signed [Y_W-1:0]       yprev_q;
   logic                        present_prev;
-  logic [LEVEL_W-1:0]          held;
+  logic [SLOW_W-1:0]           slow_prev;
+  logic [SLOW_W-1:0]           slow;
 
   // WORKING VALUES
   logic signed [ZPROD_W-1:0]   z_i;
@@ -328,8 +332,7 @@ module rdm_ddet
   end
 
   // CONTEXT READ, registered by the wrapper
-  // The first symbol after a burst zeroes Z whatever its present, and a symbol in
-  // acquisition takes its own exponent as the held one.
+  // The first symbol after a burst zeroes Z whatever its present.
   assign burst_end = !track && ctx_rd_data.track;
 
   always_ff @(posedge clk) begin
@@ -337,7 +340,7 @@ module rdm_ddet
       yprev_i      <= ctx_rd_data.y_i;
       yprev_q      <= ctx_rd_data.y_q;
       present_prev <= ctx_rd_data.present;
-      held         <= track ? ctx_rd_data.held : level;
+      slow_prev    <= ctx_rd_data.slow;
     end
   end
 
@@ -517,10 +520,24 @@ module rdm_ddet
   logic signed [PROD_W-1:0] scaled_q;
   logic [5:0]               level_shift;
 
-  // The shift is known from the held exponent, so it is registered well before use.
+  // SLOW LEVEL
+  // A symbol in acquisition restarts the average at its own exponent. The average and the
+  // shift are known long before SCALE, so ZMUL updates the average and ZSUM rounds it.
+  logic signed [SLOW_W:0]  slow_diff;
+  logic [SLOW_W-1:0]       slow_step;
+  logic [LEVEL_W-1:0]      slow_exponent;
+
+  assign slow_diff     = $signed({1'b0, level, LEVEL_FRAC'(0)}) - $signed({1'b0, slow_prev});
+  assign slow_step     = SLOW_W'(slow_diff >>> LEVEL_K);
+  assign slow_exponent = LEVEL_W'((slow + SLOW_W'(1 << (LEVEL_FRAC - 1))) >> LEVEL_FRAC);
+
   always_ff @(posedge clk) begin
     if (state == ST_ZMUL) begin
-      level_shift <= (held > LEVEL_W'(NORM_C)) ? 6'(held - LEVEL_W'(NORM_C)) : '0;
+      slow <= track ? slow_prev + slow_step : {level, LEVEL_FRAC'(0)};
+    end
+    if (state == ST_ZSUM) begin
+      level_shift <= (slow_exponent > LEVEL_W'(NORM_C)) ?
+                     6'(slow_exponent - LEVEL_W'(NORM_C)) : '0;
     end
   end
 
@@ -620,7 +637,7 @@ module rdm_ddet
   // CONTEXT STORE
   always_comb begin
     ctx_wr_en   = 1'b0;
-    ctx_wr_data = '{zavg_i, zavg_q, y_i, y_q, present, track, held};
+    ctx_wr_data = '{zavg_i, zavg_q, y_i, y_q, present, track, slow};
     if (accept_marker) begin
       ctx_wr_en   = 1'b1;
       ctx_wr_data = '0;
