@@ -27,17 +27,17 @@ Sequence
 step        cycles  work
 ==========  ======  ==============================================
 fetch       3       take the symbol from the input queue
-read        2       channel context, output registered; Z zeroed after a burst, held exponent chosen
+read        2       channel context, output registered; Z zeroed after a burst
 z product   7       four products of x+ and conj(x-), the low halves of z summed
-z sum       1       high halves of z with the registered carry
-average     3       Z difference, then the sum in two halves; cleared on a rise of ``present`` in acquisition
+z sum       1       high halves of z with the registered carry, low half of z − Z
+average     3       high half of z − Z, then the sum in two halves; cleared on a rise of ``present`` in acquisition
 normalize   3       rail magnitudes, largest rail, shift to 17 bits
 vectoring   17      phi = arg Z
 rotation    17      P1 = rot(phi)
 rotation    17      P2 = rot(-2 phi)
 filter      7       y = x+ + x-·P1
 detection   8       d = y·conj(y_prev), the sum in two halves
-scale       2       shift by the held exponent less one, then round and saturate to 12 bits
+scale       2       shift by the slow level less one, then round and saturate to 12 bits
 residual    7       d2 = R(d1·P2, 14), 13 bits
 limit       1       shift k from the bit length of the larger rail magnitude
 soft        1       both rails rounded by k and clamped to ±63
@@ -50,9 +50,9 @@ A symbol takes 97 cycles. At the full rate budget the average load is
 Context store
 -------------
 
-One word of 127 bits per channel holds Z (two rails of 40 bits), the previous
+One word of 135 bits per channel holds Z (two rails of 40 bits), the previous
 filter output y (two rails of 20 bits), the previous symbol's ``present`` and
-mode, and the held exponent H (5 bits). An APPLY marker writes the word to
+mode, and the slow level L (13 bits, 8 of them fractional). An APPLY marker writes the word to
 zero and leaves at once. The detector reads no configuration.
 
 Burst boundaries
@@ -60,16 +60,17 @@ Burst boundaries
 
 The detector sees a burst only through the loop mode of each symbol, which
 timing recovery takes from the framer's burst state F symbols earlier. The
-context read applies both rules of the specification before any arithmetic:
+mode drives two rules:
 
 * A symbol in acquisition whose predecessor was in tracking (the burst state
-  fell) loads Z as zero, whatever its ``present``. This keeps the Doppler
-  estimate of a strong burst from reaching a weak one that follows it
-  closely, while ``present`` stays high between them.
-* A symbol in acquisition loads its own level exponent as H, and a symbol in
-  tracking keeps the H of the context. H is therefore the exponent of the
-  last acquisition symbol before tracking began, F − 1 symbols after the sync
-  word, and stays for the burst. Soft values keep the fading amplitude.
+  fell) loads Z as zero at the context read, whatever its ``present``. This
+  keeps the Doppler estimate of a strong burst from reaching a weak one that
+  follows it closely, while ``present`` stays high between them.
+* A symbol in acquisition sets L to its own exponent, and a symbol in
+  tracking moves L by 1/32 of the way to its exponent. ZMUL updates L and
+  ZSUM rounds it to the shift, both long before SCALE needs it. Within a
+  burst L follows the shadowing but not the Rician fading, so a faded symbol
+  reaches the decoder with less weight than a strong one.
 
 The soft limiter then shifts both rails by the same k, so that a strong symbol
 keeps its angle where a clamp of each rail alone would move it towards a
@@ -92,3 +93,33 @@ slot. The unit's share of the D_APPLY latency is the queue drain, at most
 4,656 cycles at S = 100, which is 47 samples of the 128. The detector is the
 slowest stage in the aligned case, so the units around it overlap with its
 drain rather than add to it.
+
+Timing
+------
+
+Synthesis builds wide adders as ripple chains, so no cycle holds a carry
+chain much longer than 33 bits. Sums of 37 bits and more (z, z − Z, the new
+Z and d) are split after bit 20 with a registered carry. The difference and
+sum registers of the Doppler average load in every cycle rather than in their
+own state. With a state enable, synthesis shared one adder between the two
+steps behind the state decode, and that path missed the clock by 1.1 ns.
+
+In ``make synth`` the large build meets 61.44 MHz at the slow corner. The
+worst path of the whole block is in the detector, the rail magnitude of Z in
+the phase unit, at +0.84 ns. The context word grew from 121 to 135 bits for
+the burst rules and the slow level, which costs one more 64×32 macro (27
+instead of 26 in the large build).
+
+Verification
+------------
+
+The testbench (dv/tb/ddet) drives the items of dv/tests/cases/ddet_mixed,
+written by dv/tb/ddet/gen.py from the bit-exact model, on six channels of the
+large build with markers, back-to-back runs of one channel, random output
+backpressure and a reset with items in flight, and compares every output bit
+for bit. The segments cover Doppler offsets up to 0.95 of the symbol rate,
+constant data, full-scale and tiny points, all-zero input, random ``present``
+gaps and mode changes, and pinned exponents of 0 and 31. Among them are
+burst ends with ``present`` low, tracking runs whose exponents move L, and
+every limiter shift from 0 to 6.
+
