@@ -23,6 +23,9 @@ module rdm_ddet
   localparam int unsigned D2_W       = 13;   // residual-corrected symbol
   localparam int unsigned LIMIT_W    = 3;    // soft limiter shift
   localparam int unsigned SOFT_BITS  = 6;    // magnitude bits kept by the limiter
+  localparam int unsigned LEVEL_FRAC = 8;    // fraction bits of the slow level
+  localparam int unsigned LEVEL_K    = 5;
+  localparam int unsigned SLOW_W     = LEVEL_W + LEVEL_FRAC;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned INQ_DEPTH  = NUM_CH;
   localparam int unsigned INQ_ADDR_W = (INQ_DEPTH > 1) ? $clog2(INQ_DEPTH) : 1;
@@ -54,7 +57,7 @@ module rdm_ddet
     logic signed [Y_W-1:0]    y_q;
     logic                     present;
     logic                     track;
-    logic [LEVEL_W-1:0]       held;     // exponent held for the burst
+    logic [SLOW_W-1:0]        slow;     // slow level exponent average
   } ctx_t;
 
   localparam int unsigned CTX_W = $bits(ctx_t);
@@ -106,7 +109,8 @@ module rdm_ddet
   logic signed [Y_W-1:0]       yprev_i;
   logic signed [Y_W-1:0]       yprev_q;
   logic                        present_prev;
-  logic [LEVEL_W-1:0]          held;
+  logic [SLOW_W-1:0]           slow_prev;
+  logic [SLOW_W-1:0]           slow;
 
   // WORKING VALUES
   logic signed [ZPROD_W-1:0]   z_i;
@@ -172,6 +176,14 @@ module rdm_ddet
   logic signed [ZAVG_W-1:0] zbase_q;
   logic signed [ZAVG_W:0]   zdiff_i;
   logic signed [ZAVG_W:0]   zdiff_q;
+  logic [ZAVG_W:0]          zbase_i_ext;
+  logic [ZAVG_W:0]          zbase_q_ext;
+  logic [ZAVG_W:0]          zbase_i_inv;  // the subtrahend, inverted at its own width
+  logic [ZAVG_W:0]          zbase_q_inv;
+  logic [ZAVG_W-HALF_W:0]   z_high_i;     // z above the split, sign extended
+  logic [ZAVG_W-HALF_W:0]   z_high_q;
+  logic [HALF_W:0]          zd_lo_i;      // low half of z - base with its carry
+  logic [HALF_W:0]          zd_lo_q;
   logic signed [ZAVG_W-1:0] zbase_i_q;
   logic signed [ZAVG_W-1:0] zbase_q_q;
   logic signed [ZAVG_W:0]   zdiff_i_q;
@@ -320,8 +332,7 @@ module rdm_ddet
   end
 
   // CONTEXT READ, registered by the wrapper
-  // The first symbol after a burst zeroes Z whatever its present, and a symbol in
-  // acquisition takes its own exponent as the held one.
+  // The first symbol after a burst zeroes Z whatever its present.
   assign burst_end = !track && ctx_rd_data.track;
 
   always_ff @(posedge clk) begin
@@ -329,7 +340,7 @@ module rdm_ddet
       yprev_i      <= ctx_rd_data.y_i;
       yprev_q      <= ctx_rd_data.y_q;
       present_prev <= ctx_rd_data.present;
-      held         <= track ? ctx_rd_data.held : level;
+      slow_prev    <= ctx_rd_data.slow;
     end
   end
 
@@ -409,6 +420,10 @@ module rdm_ddet
       z_hi_b_q <= mul_out_inv[ZPROD_W-1:HALF_W];
     end
     if (state == ST_ZSUM) begin
+      zd_lo_i <= (HALF_W + 1)'(z_lo_i[HALF_W-1:0]) + (HALF_W + 1)'(zbase_i_inv[HALF_W-1:0]) +
+                 (HALF_W + 1)'(1);
+      zd_lo_q <= (HALF_W + 1)'(z_lo_q[HALF_W-1:0]) + (HALF_W + 1)'(zbase_q_inv[HALF_W-1:0]) +
+                 (HALF_W + 1)'(1);
       z_i <= {z_hi_a_i + z_hi_b_i + (ZPROD_W - HALF_W)'(z_lo_i[HALF_W]), z_lo_i[HALF_W-1:0]};
       z_q <= {z_hi_a_q + z_hi_b_q + (ZPROD_W - HALF_W)'(z_lo_q[HALF_W]), z_lo_q[HALF_W-1:0]};
     end
@@ -422,19 +437,23 @@ module rdm_ddet
       zbase_i = zavg_i;
       zbase_q = zavg_q;
     end
-    zdiff_i = ((ZAVG_W + 1)'(z_i) - (ZAVG_W + 1)'(zbase_i_q)) >>> DOP_K;
-    zdiff_q = ((ZAVG_W + 1)'(z_q) - (ZAVG_W + 1)'(zbase_q_q)) >>> DOP_K;
+    zdiff_i = $signed({z_high_i + zbase_i_inv[ZAVG_W:HALF_W] +
+                       (ZAVG_W + 1 - HALF_W)'(zd_lo_i[HALF_W]), zd_lo_i[HALF_W-1:0]}) >>> DOP_K;
+    zdiff_q = $signed({z_high_q + zbase_q_inv[ZAVG_W:HALF_W] +
+                       (ZAVG_W + 1 - HALF_W)'(zd_lo_q[HALF_W]), zd_lo_q[HALF_W-1:0]}) >>> DOP_K;
   end
 
-  // The base is chosen with the products, the difference takes a cycle, and the
-  // sum two with a registered carry. The difference and sum registers load every cycle
-  // because synthesis otherwise shares one adder between ZDIFF and ZAVG behind a state
-  // decode, which misses the clock. Their inputs are steady from ZDIFF to the end of ZHIGH.
-  logic [ZAVG_W:0] zbase_i_ext;
-  logic [ZAVG_W:0] zbase_q_ext;
-
+  // The base is chosen with the products. The difference takes its low half in ZSUM and its
+  // high half in ZDIFF, and the sum takes two cycles with a registered carry.
+  // The difference and sum registers load every cycle because synthesis otherwise shares one
+  // adder between ZDIFF and ZAVG behind a state decode, which misses the clock. Their inputs
+  // are steady from ZDIFF to the end of ZHIGH.
   assign zbase_i_ext = (ZAVG_W + 1)'(zbase_i_q);
   assign zbase_q_ext = (ZAVG_W + 1)'(zbase_q_q);
+  assign zbase_i_inv = ~zbase_i_ext;
+  assign zbase_q_inv = ~zbase_q_ext;
+  assign z_high_i    = (ZAVG_W + 1 - HALF_W)'(z_i >>> HALF_W);
+  assign z_high_q    = (ZAVG_W + 1 - HALF_W)'(z_q >>> HALF_W);
 
   always_ff @(posedge clk) begin
     if (state == ST_ZMUL && mul.done) begin
@@ -501,10 +520,24 @@ module rdm_ddet
   logic signed [PROD_W-1:0] scaled_q;
   logic [5:0]               level_shift;
 
-  // The shift is known from the held exponent, so it is registered well before use.
+  // SLOW LEVEL
+  // A symbol in acquisition restarts the average at its own exponent. The average and the
+  // shift are known long before SCALE, so ZMUL updates the average and ZSUM rounds it.
+  logic signed [SLOW_W:0]  slow_diff;
+  logic [SLOW_W-1:0]       slow_step;
+  logic [LEVEL_W-1:0]      slow_exponent;
+
+  assign slow_diff     = $signed({1'b0, level, LEVEL_FRAC'(0)}) - $signed({1'b0, slow_prev});
+  assign slow_step     = SLOW_W'(slow_diff >>> LEVEL_K);
+  assign slow_exponent = LEVEL_W'((slow + SLOW_W'(1 << (LEVEL_FRAC - 1))) >> LEVEL_FRAC);
+
   always_ff @(posedge clk) begin
     if (state == ST_ZMUL) begin
-      level_shift <= (held > LEVEL_W'(NORM_C)) ? 6'(held - LEVEL_W'(NORM_C)) : '0;
+      slow <= track ? slow_prev + slow_step : {level, LEVEL_FRAC'(0)};
+    end
+    if (state == ST_ZSUM) begin
+      level_shift <= (slow_exponent > LEVEL_W'(NORM_C)) ?
+                     6'(slow_exponent - LEVEL_W'(NORM_C)) : '0;
     end
   end
 
@@ -604,7 +637,7 @@ module rdm_ddet
   // CONTEXT STORE
   always_comb begin
     ctx_wr_en   = 1'b0;
-    ctx_wr_data = '{zavg_i, zavg_q, y_i, y_q, present, track, held};
+    ctx_wr_data = '{zavg_i, zavg_q, y_i, y_q, present, track, slow};
     if (accept_marker) begin
       ctx_wr_en   = 1'b1;
       ctx_wr_data = '0;
