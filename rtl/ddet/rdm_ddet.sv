@@ -21,8 +21,6 @@ module rdm_ddet
   localparam int unsigned PROD_W     = 2 * MUL_W;
   localparam int unsigned HALF_W     = 21;   // wide sums are split here with a registered carry
   localparam int unsigned D2_W       = 13;   // residual-corrected symbol
-  localparam int unsigned LIMIT_W    = 3;    // soft limiter shift
-  localparam int unsigned SOFT_BITS  = 6;    // magnitude bits kept by the limiter
   localparam int unsigned LEVEL_FRAC = 8;    // fraction bits of the slow level
   localparam int unsigned LEVEL_K    = 5;
   localparam int unsigned SLOW_W     = LEVEL_W + LEVEL_FRAC;
@@ -31,13 +29,10 @@ module rdm_ddet
   localparam int unsigned INQ_ADDR_W = (INQ_DEPTH > 1) ? $clog2(INQ_DEPTH) : 1;
   localparam int unsigned INQ_CNT_W  = $clog2(INQ_DEPTH + 1);
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned SOFT_MAX   = 63;
   localparam int unsigned PRE_MAX    = (1 << (DET_PRE_W - 1)) - 1;
 
   localparam logic signed [2*MUL_W-1:0] PRE_HIGH  = (2 * MUL_W)'(PRE_MAX);
   localparam logic signed [2*MUL_W-1:0] PRE_LOW   = -(2 * MUL_W)'(PRE_MAX + 1);
-  localparam logic signed [D2_W-1:0]    SOFT_HIGH = D2_W'(SOFT_MAX);
-  localparam logic signed [D2_W-1:0]    SOFT_LOW  = -D2_W'(SOFT_MAX);
 
   typedef struct packed {
     item_hdr_t               hdr;
@@ -586,53 +581,17 @@ module rdm_ddet
   end
 
   // SOFT LIMITER
-  // One shift for both rails keeps the angle of a strong symbol. LIMIT finds the shift from
-  // the larger magnitude, whose bit length is that of the two magnitudes ORed, and SOFT rounds
-  // and clamps.
-  logic [D2_W-1:0]         mag_i;
-  logic [D2_W-1:0]         mag_q;
-  logic [D2_W-1:0]         mag_any;
-  logic [LIMIT_W:0]        mag_bits;
-  logic [LIMIT_W-1:0]      limit_shift;
-
-  always_comb begin
-    mag_i    = d2_i[D2_W-1] ? D2_W'(-d2_i) : D2_W'(d2_i);
-    mag_q    = d2_q[D2_W-1] ? D2_W'(-d2_q) : D2_W'(d2_q);
-    mag_any  = mag_i | mag_q;
-    mag_bits = '0;
-    for (int unsigned bit_index = 0; bit_index < D2_W; bit_index++) begin
-      if (mag_any[bit_index]) begin
-        mag_bits = (LIMIT_W + 1)'(bit_index + 1);
-      end
-    end
-  end
-
-  function automatic logic signed [SOFT_W-1:0] soft_limit(logic signed [D2_W-1:0] value,
-                                                          logic [LIMIT_W-1:0] shift);
-    logic signed [D2_W:0] rounded;
-    rounded = {value[D2_W-1], value};
-    if (shift != '0) begin
-      rounded = ((rounded >>> (shift - LIMIT_W'(1))) + (D2_W + 1)'(1)) >>> 1;
-    end
-    if (rounded > (D2_W + 1)'(SOFT_HIGH)) begin
-      return SOFT_W'(SOFT_HIGH);
-    end
-    if (rounded < (D2_W + 1)'(SOFT_LOW)) begin
-      return SOFT_W'(SOFT_LOW);
-    end
-    return SOFT_W'(rounded);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (state == ST_LIMIT) begin
-      limit_shift <= (mag_bits > (LIMIT_W + 1)'(SOFT_BITS)) ?
-                     LIMIT_W'(mag_bits - (LIMIT_W + 1)'(SOFT_BITS)) : '0;
-    end
-    if (state == ST_SOFT) begin
-      soft_i <= soft_limit(d2_i, limit_shift);
-      soft_q <= soft_limit(d2_q, limit_shift);
-    end
-  end
+  rdm_ddet_limit #(
+    .D2_W(D2_W)
+  ) u_limit (
+    .clk   (clk),
+    .find  (state == ST_LIMIT),
+    .apply (state == ST_SOFT),
+    .d2_i  (d2_i),
+    .d2_q  (d2_q),
+    .soft_i(soft_i),
+    .soft_q(soft_q)
+  );
 
   // CONTEXT STORE
   always_comb begin
