@@ -20,6 +20,10 @@ own:
   iterative CORDIC (``rdm_ddet_phase_if``). It starts the cycle after the
   Doppler average is written and reads Z until it is done.
 
+The soft limiter (``rdm_ddet_limit``) finds the shift of a symbol in one
+cycle and rounds and clamps both rails in the next, on strobes from the
+sequencer.
+
 Sequence
 --------
 
