@@ -13,6 +13,7 @@ retire_to_idle
 marker_handoff
 progress
 cover
+cover_late
 cover_loaded
 
 [options]
@@ -23,6 +24,9 @@ INDUCTION = ("due_after_park", "due_only_expected", "late_report_flag", "one_mar
 if task.startswith("cover"):
     output("mode cover")
     output("depth 50")
+    # The solver takes minutes to print a long trace signal by signal. The simulator writes it
+    # from the witness instead.
+    output("vcd_sim on")
 else:
     output("mode prove")
     if task in INDUCTION:
@@ -47,7 +51,10 @@ output("flatten")
 output("cutpoint w:u_ctrl.regs.cand_ok")
 if task == "cover":
     output("chformal -assert -remove")
-    output("chformal -cover -remove c:*cover_loaded_read")
+    output("chformal -cover -remove c:*cover_loaded_read c:*cover_late_report")
+elif task == "cover_late":
+    output("chformal -assert -remove")
+    output("chformal -cover -remove c:*_chk.cover_* c:*_chk.cover_late_report %d")
 elif task == "cover_loaded":
     output("chformal -assert -remove")
     output("chformal -cover -remove c:*_chk.cover_* c:*_chk.cover_loaded_read %d")

@@ -3,10 +3,11 @@
 # tasks of a job must reach every cover point, so that an environment that rules out the traffic
 # cannot pass. The jobs read the sources from the project root.
 FORMAL_JOBS              := ctrl_apply chan_sweep
-FORMAL_TASKS_ctrl_apply  := shadow_write_idle loaded_set one_marker state_sequence refused_no_change \
-                            due_after_flush due_after_park due_only_expected late_report_flag \
-                            report_not_lost retire_to_idle marker_handoff progress cover cover_loaded
-FORMAL_TASKS_chan_sweep  := sweep_members sweep_order sweep_bound overrun_rule marker_slot cover
+FORMAL_TASKS_ctrl_apply  := cover cover_late cover_loaded shadow_write_idle loaded_set one_marker \
+                            state_sequence refused_no_change due_after_flush due_after_park \
+                            due_only_expected late_report_flag report_not_lost retire_to_idle \
+                            marker_handoff progress
+FORMAL_TASKS_chan_sweep  := cover sweep_members sweep_order sweep_bound overrun_rule marker_slot
 FORMAL_SECONDS           ?= 900
 
 define formal_rules
