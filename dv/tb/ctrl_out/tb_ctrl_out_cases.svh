@@ -560,9 +560,14 @@ endtask
 
 // RESET UNDER TRAFFIC
 task automatic case_reset_in_traffic();
+  logic [31:0] data;
   ready_percent = 50;
   send_interleaved(20, 200, NUM_CH);
+  commit_expect(1, 1'b0, 1'b1);
+  fade_event(1);
   wait_cycles(400);
+  rd(ch_reg(1, RDM_CH_STATE), data);
+  check((data & RDM_CH_STATE_APPLY_MASK) == RDM_APPLY_WAIT_IDLE, "channel 1 waits for its park report at the reset");
   do_reset(4);
   delivered_total += board.delivered;
   board.clear();
