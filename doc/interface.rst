@@ -101,10 +101,12 @@ COMMAND
 
 A write to COMMAND with exactly one of COMMIT and FLUSH set asks for the
 channel's shadow set to be applied. It is refused when the channel number is
-not below ``NUM_CH``, when both or neither bit is set, when the state does not
-allow it (a commit outside IDLE, a flush in WAIT_INJECT or IN_FLIGHT), or when
-admission refuses the set (see the specification, Admission). A refused
-command changes nothing but IRQ_STATUS.COMMIT_REFUSED. An accepted command
+not below ``NUM_CH``, when both or neither bit is set, when the state in the
+first cycle of the access phase does not allow it (a commit outside IDLE, a
+flush in WAIT_INJECT or IN_FLIGHT), when admission refuses the set (see the
+specification, Admission), or when it is a FLUSH and its channel takes its
+park report before the cycle PREADY is high. A refused command changes
+nothing but IRQ_STATUS.COMMIT_REFUSED. An accepted command
 records the commit stamp n_c in the channel's COMMIT_STAMP register.
 
 Coefficient RAM
