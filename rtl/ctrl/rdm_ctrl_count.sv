@@ -60,25 +60,44 @@ module rdm_ctrl_count #(
   end
 
   // LOW BYTES AND CARRIES
+  // The next carry to write is picked a cycle ahead and registered, which
+  // keeps the priority encoder off the RAM read address. A pick whose carry
+  // a clear has dropped in the meantime is not used.
   logic [LOW_W-1:0]  low [NUM_CH];
   logic [NUM_CH-1:0] carry;         // a carry into the RAM word waits
-  logic [NUM_CH-1:0] carry_first;   // lowest waiting carry
+  logic [NUM_CH-1:0] carry_left;
+  logic [IDX_W-1:0]  pick_next;
+  logic              pick_next_valid;
   logic [IDX_W-1:0]  carry_ch;
+  logic              carry_pick;
   logic              carry_slot;
   logic              op_clears;
 
   assign op_clears  = in_op_valid && in_op_clear;
-  assign carry_slot = !in_op_valid && (carry != '0);
-
-  assign carry_first = carry & ~(carry - 1'b1);
+  assign carry_slot = !in_op_valid && carry_pick && carry[carry_ch];
 
   always_comb begin
-    carry_ch = '0;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (carry_first[ch]) begin
-        carry_ch = carry_ch | IDX_W'(ch);
+    carry_left = carry;
+    if (carry_slot) begin
+      carry_left[carry_ch] = 1'b0;
+    end
+    pick_next       = '0;
+    pick_next_valid = 1'b0;
+    for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
+      if (carry_left[ch]) begin
+        pick_next       = IDX_W'(ch);
+        pick_next_valid = 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_pick <= 1'b0;
+    end else begin
+      carry_pick <= pick_next_valid;
+    end
+    carry_ch <= pick_next;
   end
 
   logic [LOW_W-1:0] event_low;
