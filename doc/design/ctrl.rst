@@ -121,7 +121,10 @@ once, through one shared 8-bit adder behind a channel mux, so events that
 arrive in every cycle are all counted. When a low byte wraps, the channel's
 carry bit is set. A read-modify-write pipeline on the RAM adds waiting
 carries, lowest channel first, in every cycle that no host operation needs
-the RAM.
+the RAM. The next carry is picked a cycle ahead and registered, because the
+48-bit priority encoder in front of the RAM read address missed the clock by
+0.02 ns in synthesis. A pick whose carry a clear has dropped meanwhile is
+skipped.
 
 Events and host operations enter through one register stage together, which
 keeps their order and keeps the APB decode off the counter select. A read
