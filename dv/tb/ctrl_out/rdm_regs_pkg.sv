@@ -1,4 +1,4 @@
-// Register map for the testbench, generated from the C register header.
+// Register map for the testbench, generated from the C register header by gen_regs_pkg.py.
 package rdm_regs_pkg;
 
   localparam logic [31:0] RDM_ID = 32'h00000000;
