@@ -141,14 +141,20 @@ offset   name             access  fields
 0x40     STATE            RO      [1:0] apply state (0 IDLE, 1 WAIT_IDLE, 2 WAIT_INJECT, 3 IN_FLIGHT), [4] active enable, [6:5] active rate, [10:8] active bank
 0x44     RESTART_STAMP    RO      first sample of the active set (reset 0)
 0x48     COMMIT_STAMP     RO      n_c of the last accepted command (reset 0)
-0x4C     PARK_STAMP       RO      [15:0] n_p of the last park report (reset 0)
+0x4C     PARK_STAMP       RO      [15:0] n_p of the last park report taken (reset 0)
 0x50     QUOTA            RO      [9:0] active quota in pages, [25:16] pages held
 0x54     BURST_COUNT      RC      bursts delivered
-0x58     FALSE_ALARMS     RC      bursts closed as NO_POSTAMBLE or LOST
+0x58     FALSE_ALARMS     RC      bursts delivered with end cause NO_POSTAMBLE or LOST
 0x5C     FADE_ONSETS      RC      falls of present inside a burst
 =======  ===============  ======  =====================================================
 
 Offsets 0x30 to 0x3C and 0x60 to 0x7C are reserved and unmapped.
+
+BURST_COUNT and FALSE_ALARMS count a burst when the sink takes its last word,
+so a burst that is dropped, or still waits in the pool, is not counted there.
+DROP_COUNT counts every dropped burst. FADE_ONSETS counts every fade onset
+event of the framer (the specification, Burst framer, States), whether the
+burst is later delivered or not.
 
 Counter access rules. A read returns the count before an increment in the
 same cycle. A clear that meets an increment leaves the count at 1, so no
