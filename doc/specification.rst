@@ -587,8 +587,9 @@ like any command, so a refused flush leaves the commit waiting.
 
 A command is checked against the channel's state in the first cycle of its
 access phase and takes effect in the cycle PREADY is high. Between the two,
-the only step a channel can take is from WAIT_IDLE on its park report, and a
-park report is taken as if no access were in progress:
+the only step that can change the outcome of a command that passed its state
+check is the park report of its channel, and a park report is taken as if no
+access were in progress:
 
 * A report taken before the completion cycle of a FLUSH of its channel moves
   the channel to WAIT_INJECT, and the flush is refused.
