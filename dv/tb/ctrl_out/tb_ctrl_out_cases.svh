@@ -293,10 +293,11 @@ task automatic case_report_races();
   logic [31:0] data;
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 
-  // a FLUSH refused for its channel number takes nothing from the channel named by its low bits
+  // a refused FLUSH takes nothing from the channel named by its low bits, nor from its own
   injections_before = injections;
-  race_case(5, 32'(5 + NUM_CH) | RDM_COMMAND_FLUSH, REPORT_FIRST, 0, 1'b1, 1'b1, "flush past NUM_CH");
-  race_case(5, 32'(5) | RDM_COMMAND_FLUSH | RDM_COMMAND_COMMIT, REPORT_FIRST, 0, 1'b1, 1'b1, "flush with both bits");
+  race_case(5, 32'(5 + NUM_CH) | RDM_COMMAND_FLUSH, REPORT_AT_READY, 0, 1'b1, 1'b1, "flush past NUM_CH");
+  race_case(5, 32'(5) | RDM_COMMAND_FLUSH | RDM_COMMAND_COMMIT, REPORT_AT_READY, 0, 1'b1, 1'b1,
+            "flush with both bits");
 
   // an accepted FLUSH meets the report in its first cycle, later, and in its PREADY cycle
   race_case(5, 32'(5) | RDM_COMMAND_FLUSH, REPORT_FIRST, 0, 1'b1, 1'b1, "report in the first cycle of a flush");
