@@ -318,6 +318,17 @@ module rdm_ctrl_regs #(
   assign core.cand_units = cand_units;
   assign core.cand_quota = cand_quota;
 
+  // COUNTER READ DATA
+  logic [31:0] count_value;
+
+  always_comb begin
+    case (req_word)
+      4'(CH_BURSTS):      count_value = core.count_rdata[0];
+      4'(CH_FALSE_ALARM): count_value = core.count_rdata[1];
+      default:            count_value = core.count_rdata[2];
+    endcase
+  end
+
   // OVERTAKING PARK REPORT
   // A park report is taken whenever its channel waits for it. One that is
   // taken before a FLUSH of its channel completes moves the channel on, so the
@@ -408,7 +419,7 @@ module rdm_ctrl_regs #(
         ST_COUNT: begin
           wait_count <= wait_count + 1'b1;
           if (wait_count == 2'd2) begin
-            done_rdata <= req_write ? '0 : core.count_rdata[2'(req_word - 4'd5)];
+            done_rdata <= req_write ? '0 : count_value;
             apb_state  <= ST_DONE;
           end
         end
