@@ -49,13 +49,11 @@ class CheckedRun(Run):
     stalls: (sample, length) lines of stall.txt. adjust: called on the final access list.
     """
 
-    def __init__(self, folder, scenario, drops=None, stalls=None, adjust=None, stamp_reads=True,
-                 **kwargs):
+    def __init__(self, folder, scenario, drops=None, stalls=None, adjust=None, **kwargs):
         super().__init__(folder, scenario, **kwargs)
         self.drops = drops or {}
         self.stalls = stalls or []
         self.adjust = adjust
-        self.stamp_reads = stamp_reads
 
 
 class ResetRun(Run):
@@ -271,8 +269,7 @@ def write_checked_run(directory, run, case, banks=BANKS):
 
     accesses = mark_commands(scenarios.read_accesses(os.path.join(directory, "apb.txt")),
                              results)
-    if run.stamp_reads:
-        accesses += apply_reads(results, last)
+    accesses += apply_reads(results, last)
     accesses += run.extra + scenarios.closing_reads(results, run, last)
     for ch, lost in run.drops.items():
         replace_read(accesses, CHANNEL_BASE + 0x80 * ch + REG_BURSTS, len(results[ch].bursts))
