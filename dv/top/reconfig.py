@@ -340,6 +340,9 @@ def reset_traffic(rng):
     end = scenario.burst(2, after[2], end + 1000, blocks=1)
     second_reset = end - 60 * sps(4800)
 
+    # a commit on channel 2 still waits for its park at the second reset
+    scenario.command(2, second_reset - 200, "COMMIT", variant(after[2], rows=4, cols=8))
+
     # segment 2: one channel only, at once
     scenario.command(0, second_reset + 1, "COMMIT", after[0])
     scenario.burst(0, after[0], second_reset + 1500, blocks=2)
@@ -360,6 +363,8 @@ def reset_traffic(rng):
         for part in (before, middle):
             if part[2].bursts or not part[2].open_at_end:
                 raise ScenarioError("channel 2 is not inside a burst at a reset")
+        if middle[2].parks or len(middle[2].accepted) != 2:
+            raise ScenarioError("channel 2 has no commit waiting at the second reset")
         expect_causes({0: middle[0]}, {0: [NORMAL]})
         expect_causes({0: last[0]}, {0: [NORMAL]})
 
@@ -497,6 +502,37 @@ def refused_flush_at_park(rng):
 
     return [CheckedRun("", scenario, expect=expect, extra=extra,
                        refused_commands=len(extra))]
+
+def flush_all(rng):
+    """A FLUSH of every channel of the small build before one sample, while each is inside
+    a burst, so that all markers issue in one sweep. Each burst ends TRUNCATED and each
+    channel's next burst is clean."""
+    rates = [9600, 9600, 4800, 4800, 2400, 2400, 2400, 2400]
+    shapes = {9600: (8, 8, 4), 4800: (4, 8, 3), 2400: (4, 4, 2)}
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan(rates)
+    sets = {}
+    for ch, (rate, hertz) in enumerate(zip(rates, centres)):
+        rows, cols, blocks = shapes[rate]
+        sets[ch] = scenario.channel_set(ch, rate, hertz, -28.0, rows=rows, cols=cols,
+                                        max_blocks=blocks, post_len=12, post_win=2)
+        scenario.command(ch, 0, "COMMIT", sets[ch])
+        end = scenario.burst(ch, sets[ch], 1000 + 10 * sps(rate) + 300 * ch, blocks=blocks)
+        scenario.burst(ch, sets[ch], end + 1500, blocks=1)
+    freeze(scenario)
+    opened = max(model_run(scenario, ch).open_stamps[0] for ch in sets)
+    flush = opened + 40 * sps(9600)
+    for ch in sets:
+        scenario.command(ch, flush, "FLUSH", sets[ch])
+
+    def expect(results):
+        for ch in sets:
+            expect_causes(results, {ch: [TRUNCATED, NORMAL]})
+            scenarios.expect_payload(results, scenario, ch, [(1, 1, None)])
+            if results[ch].injections[-1][0] != flush:
+                raise ScenarioError("channel %d did not take the flush" % ch)
+
+    return [CheckedRun("", scenario, expect=expect)]
 
 
 def shadow_word(name):
@@ -1062,6 +1098,7 @@ CASES = {
     "commit_flush": Case(commit_flush, ("large", "small"), "ci"),
     "flush_at_park": Case(flush_at_park, ("large", "small"), "ci"),
     "refused_flush_at_park": Case(refused_flush_at_park, ("large", "small"), "ci"),
+    "flush_all": Case(flush_all, ("large", "small"), "ci"),
     "flush_traceback": Case(flush_traceback, ("large", "small"), "ci"),
     "admission_small": Case(admission("small"), ("small",), "ci"),
     "coef_banks": Case(coef_banks, ("large", "small"), "ci"),
