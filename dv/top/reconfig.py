@@ -534,6 +534,49 @@ def flush_all(rng):
 
     return [CheckedRun("", scenario, expect=expect)]
 
+def commit_edges(rng):
+    """Commits one sample before, on and after the stamps at which a burst opens and closes,
+    and one whose n_c comes just before the 16-bit stamp wraps while its park comes after.
+
+    Each commit changes the shape, so the next burst shows where the channel parked and
+    restarted. The commit in a burst that is still closing must wait for present to fall.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    shapes = [dict(rows=4, cols=4), dict(rows=2, cols=8)]
+    sets = [scenario.channel_set(0, 9600, 30000.0, -20.0, max_blocks=2, post_len=12,
+                                 **shapes[0])]
+    for k in range(1, 8):
+        sets.append(variant(sets[0], **shapes[k % 2]))
+    scenario.command(0, 0, "COMMIT", sets[0])
+    starts = []
+    start = 1500
+    for k in range(7):
+        if k == 6:
+            start = max(start, 65536 - 4000)
+        starts.append(start)
+        start = scenario.burst(0, sets[k], start, blocks=1) + 2200
+    scenario.burst(0, sets[7], start, blocks=1)
+    freeze(scenario)
+
+    edges = [("open", -1), ("open", 0), ("open", 1), ("close", 0), ("close", 1), ("close", -1)]
+    for k, (edge, offset) in enumerate(edges):
+        result = model_run(scenario, 0)
+        stamp = (result.open_stamps if edge == "open" else result.close_stamps)[k]
+        scenario.command(0, stamp + offset, "COMMIT", sets[k + 1])
+    result = model_run(scenario, 0)
+    if not result.open_stamps[6] < 65530 < result.close_stamps[6] - 100:
+        raise ScenarioError("the seventh burst does not cross the stamp wrap")
+    scenario.command(0, 65530, "COMMIT", sets[7])
+
+    def expect(results):
+        expect_causes(results, {0: [NORMAL] * 8})
+        scenarios.expect_payload(results, scenario, 0, [(n, n, None) for n in range(8)])
+        parks = results[0].parks
+        if len(parks) != 7 or not 65536 < parks[6]:
+            raise ScenarioError("the commits did not park as built")
+
+    return [CheckedRun("", scenario, expect=expect)]
+
 
 def shadow_word(name):
     return {"CTRL": 0, "FREQ": 1, "SHAPE": 5}[name]
@@ -1099,6 +1142,7 @@ CASES = {
     "flush_at_park": Case(flush_at_park, ("large", "small"), "ci"),
     "refused_flush_at_park": Case(refused_flush_at_park, ("large", "small"), "ci"),
     "flush_all": Case(flush_all, ("large", "small"), "ci"),
+    "commit_edges": Case(commit_edges, ("large", "small"), "ci"),
     "flush_traceback": Case(flush_traceback, ("large", "small"), "ci"),
     "admission_small": Case(admission("small"), ("small",), "ci"),
     "coef_banks": Case(coef_banks, ("large", "small"), "ci"),
