@@ -208,7 +208,6 @@ class Bench {
     }
     open_ = false;
     hold_pending_ = false;
-    stall_until_ = 0;
     reset(cycles);
     tick();
     segment_++;

@@ -5,7 +5,7 @@
 RCF_DIR        := $(TOP_DIR)/reconfig
 RCF_CI         := reset_traffic reset_traffic_seed2 commit_flush flush_at_park \
                   refused_flush_at_park flush_all commit_edges flush_traceback coef_banks \
-                  stalled_sink ready_full isolation_near_quiet isolation_near_busy
+                  stalled_sink stalled_flush ready_full isolation_near_quiet isolation_near_busy
 RCF_CI_large   := $(RCF_CI) admission_large
 RCF_CI_small   := $(RCF_CI) admission_small
 RCF_LONG_large := ready_full_large

@@ -1010,6 +1010,70 @@ def stalled_sink(rng):
     run.drops_at_end = 0
     return [run]
 
+def stalled_flush(rng):
+    """A flush and a quota shrink on a channel whose burst waits behind a stalled sink.
+
+    With TREADY low, channel 0's first maximum burst waits in two pages and its second is
+    dropped. The third is flushed inside its only block, so it closes TRUNCATED with no
+    payload in a third page, which its quota of three still allows, and it carries the
+    dropped flag. The fourth is dropped at its OPEN. A commit then shrinks the quota to two
+    pages while three are held, so PAGES_USED charges the three held pages until the sink
+    is released and drains them. The burst after the release carries the flag again.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 9600])
+    a = scenario.channel_set(0, 9600, centres[0], -20.0, rows=16, cols=16, max_blocks=1,
+                             post_len=12)
+    small = variant(a, rows=4, cols=4)
+    other = scenario.channel_set(1, 9600, centres[1], -20.0, rows=8, cols=8, max_blocks=2)
+    scenario.command(0, 0, "COMMIT", a)
+    scenario.command(1, 0, "COMMIT", other)
+    end = 1500
+    for _ in range(4):
+        end = scenario.burst(0, a, end, blocks=1) + 800
+    t_commit = end + 200
+    scenario.command(0, t_commit, "COMMIT", small)
+    release = t_commit + 3000
+    scenario.burst(0, small, release + 1500, blocks=1)
+    scenario.burst(1, other, 4000, blocks=2)
+    freeze(scenario)
+
+    traced = model_run(scenario, 0, trace=True)
+    opened = traced.open_stamps[2]
+    scenario.command(0, opened + 100 * sps(9600), "FLUSH", a)
+    scenario.commands[0].sort(key=lambda command: command[0])
+    results = model_run(scenario, 0)
+    if len(results.close_stamps) != 5 or results.parks == []:
+        raise ScenarioError("channel 0 does not close five bursts and park")
+    quota = shadow.quota(shadow.from_channel_set(a))
+    shrunk = shadow.quota(shadow.from_channel_set(small))
+    other_quota = shadow.quota(shadow.from_channel_set(other))
+    if (quota, shrunk) != (3, 2):
+        raise ScenarioError("the quotas are not three and two pages")
+    before = results.close_stamps[3] + 150
+    retired = results.injections[-1][0] + channel_rx.RETIRE_MARGIN + 100
+    drained = release + 1000
+    if not retired < release - 50:
+        raise ScenarioError("the commit does not apply before the release")
+    quota_read = CHANNEL_BASE + REG_QUOTA
+    extra = [(before, "R", DROP_COUNT, 2, 0),
+             (before, "R", quota_read, quota | (3 << 16), 0),
+             (before, "R", PAGES_USED, quota + other_quota, 0),
+             (retired, "R", quota_read, shrunk | (3 << 16), 0),
+             (retired, "R", PAGES_USED, 3 + other_quota, 0),
+             (drained, "R", quota_read, shrunk, 0),
+             (drained, "R", PAGES_USED, shrunk + other_quota, 0)]
+
+    def expect(results):
+        kept = results[0]
+        if kept.causes != [NORMAL, TRUNCATED, NORMAL] or len(kept.bursts[1]) != 1:
+            raise ScenarioError("channel 0 does not keep the bursts as built")
+        if not all(burst[0][0] & out.DROPPED_BIT for burst in kept.bursts[1:]):
+            raise ScenarioError("the bursts after the drops have no flag")
+
+    return [CheckedRun("", scenario, expect=expect, extra=extra, drops={0: [1, 3]},
+                       stalls=[(1000, "%ds" % (release - 1000))])]
+
 
 # LIVE SINK AT FULL LOAD
 
@@ -1147,6 +1211,7 @@ CASES = {
     "admission_small": Case(admission("small"), ("small",), "ci"),
     "coef_banks": Case(coef_banks, ("large", "small"), "ci"),
     "stalled_sink": Case(stalled_sink, ("large", "small"), "ci"),
+    "stalled_flush": Case(stalled_flush, ("large", "small"), "ci"),
     "ready_full": Case(ready_full, ("large", "small"), "ci", "+ready=100"),
     "isolation_near": Case(isolation_near, ("large", "small"), "ci"),
     "ready_full_large": Case(ready_full_large, ("large",), "long", "+ready=100"),
