@@ -587,11 +587,12 @@ def flush_at_park(rng):
     commit parks the channel, on channels 0, 1 and 2.
 
     The commit comes inside a burst, so the channel parks on the first symbol after the
-    burst whose present is low, at n_p. The flush is accepted in WAIT_IDLE in all three
-    cases: the park report of n_p cannot reach control one sample later, because the symbol
-    stamped n_p leaves the channelizer's FIR after that sample has been accepted and then
-    crosses four more units. The flush then applies the committed set at its own n_c, and
-    the channel's next burst is compared bit-exactly. One sample after n_p the model cannot
+    burst whose present is low, at n_p. The case expects the flush to be accepted in
+    WAIT_IDLE in all three cases. The report of n_p needs the symbol stamped n_p to pass the
+    FIR, timing recovery, the detector's CORDICs and the framer, which takes longer than one
+    sample spacing at the spacings used. The flush's PSLVERR is checked, so a report that
+    came first would show. The flush then applies the committed set at its own n_c, and the
+    channel's next burst is compared bit-exactly. One sample after n_p the model cannot
     take the commit (it reports the park first), so the model gets the flush alone, which
     gives the same output because a parked channel in SEARCH detects nothing before the
     flush. PARK_STAMP is not read for that channel, since the specification does not say
