@@ -11,7 +11,11 @@ module rdm_top_chk #(
   input logic                        m_axis_tlast,
   input logic                        psel,
   input logic                        penable,
+  input logic                        pwrite,
+  input logic [15:2]                 paddr,
+  input logic [31:0]                 pwdata,
   input logic                        pready,
+  input logic                        pslverr,
   input logic                        irq,
   input logic                        job_valid,
   input logic                        job_ready,
@@ -28,6 +32,8 @@ module rdm_top_chk #(
   import rdm_pkg::*;
 
   localparam int unsigned APB_WAIT_MAX = 256;
+  localparam logic [15:0] COMMAND_ADDR = 16'h0014;
+  localparam int unsigned COMMIT_BIT   = 8;
   localparam int unsigned WAIT_W       = $clog2(APB_WAIT_MAX + 2);
 
   default clocking cb @(posedge clk);
@@ -81,6 +87,25 @@ module rdm_top_chk #(
     end else if (item_taken && item_kind == KIND_DATA) begin
       if (item == OITEM_OPEN) item_open[item_ch] <= 1'b1;
       if (item == OITEM_CLOSE) item_open[item_ch] <= 1'b0;
+    end
+  end
+
+  // MARKERS OWED TO ACCEPTED COMMANDS
+  // A flush that replaces a waiting commit owes no second marker, so the flag only sets.
+  logic              command_taken;
+  logic [CH_W-1:0]   command_ch;
+  logic [NUM_CH-1:0] marker_owed;
+
+  assign command_taken = psel && penable && pready && pwrite && !pslverr
+                         && paddr[15:2] == COMMAND_ADDR[15:2];
+  assign command_ch    = pwdata[CH_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marker_owed <= '0;
+    end else begin
+      if (job_taken && job_kind == KIND_APPLY) marker_owed[job_ch] <= 1'b0;
+      if (command_taken) marker_owed[command_ch] <= 1'b1;
     end
   end
 
@@ -155,6 +180,18 @@ module rdm_top_chk #(
   a_item_marker_closed :
   assert property (disable iff (!rst_n) item_taken && item_kind == KIND_APPLY
                    |-> !item_open[item_ch]);
+
+  // ONE MARKER PER ACCEPTED COMMAND
+  a_command_channel_range :
+  assert property (disable iff (!rst_n) command_taken |-> 32'(command_ch) < NUM_CH);
+
+  a_commit_nothing_owed :
+  assert property (disable iff (!rst_n) command_taken && pwdata[COMMIT_BIT]
+                   |-> !marker_owed[command_ch]);
+
+  a_marker_owed :
+  assert property (disable iff (!rst_n) job_taken && job_kind == KIND_APPLY
+                   |-> marker_owed[job_ch]);
 
   // APB
   a_apb_wait_bounded :
