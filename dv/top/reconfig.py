@@ -1141,7 +1141,7 @@ def isolation_near(rng):
         sets[ch] = quiet.channel_set(ch, rate, plan[ch], level, rows=8, cols=8, max_blocks=2)
         quiet.command(ch, 0, "COMMIT", sets[ch])
         start = 1000 + 10 * sps(rate) + int(rng.integers(0, 2000))
-        for _ in range(2):
+        for _ in range({9600: 3, 4800: 2}[rate]):
             start = quiet.burst(ch, sets[ch], start, blocks=2) + 2000 + int(rng.integers(0, 1500))
     watched_end = quiet.last_sample
     homes = {}
