@@ -49,13 +49,11 @@ class CheckedRun(Run):
     stalls: (sample, length) lines of stall.txt. adjust: called on the final access list.
     """
 
-    def __init__(self, folder, scenario, drops=None, stalls=None, adjust=None, stamp_reads=True,
-                 **kwargs):
+    def __init__(self, folder, scenario, drops=None, stalls=None, adjust=None, **kwargs):
         super().__init__(folder, scenario, **kwargs)
         self.drops = drops or {}
         self.stalls = stalls or []
         self.adjust = adjust
-        self.stamp_reads = stamp_reads
 
 
 class ResetRun(Run):
@@ -271,8 +269,7 @@ def write_checked_run(directory, run, case, banks=BANKS):
 
     accesses = mark_commands(scenarios.read_accesses(os.path.join(directory, "apb.txt")),
                              results)
-    if run.stamp_reads:
-        accesses += apply_reads(results, last)
+    accesses += apply_reads(results, last)
     accesses += run.extra + scenarios.closing_reads(results, run, last)
     for ch, lost in run.drops.items():
         replace_read(accesses, CHANNEL_BASE + 0x80 * ch + REG_BURSTS, len(results[ch].bursts))
@@ -343,6 +340,9 @@ def reset_traffic(rng):
     end = scenario.burst(2, after[2], end + 1000, blocks=1)
     second_reset = end - 60 * sps(4800)
 
+    # a commit on channel 2 still waits for its park at the second reset
+    scenario.command(2, second_reset - 200, "COMMIT", variant(after[2], rows=4, cols=8))
+
     # segment 2: one channel only, at once
     scenario.command(0, second_reset + 1, "COMMIT", after[0])
     scenario.burst(0, after[0], second_reset + 1500, blocks=2)
@@ -363,6 +363,8 @@ def reset_traffic(rng):
         for part in (before, middle):
             if part[2].bursts or not part[2].open_at_end:
                 raise ScenarioError("channel 2 is not inside a burst at a reset")
+        if middle[2].parks or len(middle[2].accepted) != 2:
+            raise ScenarioError("channel 2 has no commit waiting at the second reset")
         expect_causes({0: middle[0]}, {0: [NORMAL]})
         expect_causes({0: last[0]}, {0: [NORMAL]})
 
@@ -501,6 +503,80 @@ def refused_flush_at_park(rng):
     return [CheckedRun("", scenario, expect=expect, extra=extra,
                        refused_commands=len(extra))]
 
+def flush_all(rng):
+    """A FLUSH of every channel of the small build before one sample, while each is inside
+    a burst, so that all markers issue in one sweep. Each burst ends TRUNCATED and each
+    channel's next burst is clean."""
+    rates = [9600, 9600, 4800, 4800, 2400, 2400, 2400, 2400]
+    shapes = {9600: (8, 8, 4), 4800: (4, 8, 3), 2400: (4, 4, 2)}
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan(rates)
+    sets = {}
+    for ch, (rate, hertz) in enumerate(zip(rates, centres)):
+        rows, cols, blocks = shapes[rate]
+        sets[ch] = scenario.channel_set(ch, rate, hertz, -28.0, rows=rows, cols=cols,
+                                        max_blocks=blocks, post_len=12, post_win=2)
+        scenario.command(ch, 0, "COMMIT", sets[ch])
+        end = scenario.burst(ch, sets[ch], 1000 + 10 * sps(rate) + 300 * ch, blocks=blocks)
+        scenario.burst(ch, sets[ch], end + 1500, blocks=1)
+    freeze(scenario)
+    opened = max(model_run(scenario, ch).open_stamps[0] for ch in sets)
+    flush = opened + 40 * sps(9600)
+    for ch in sets:
+        scenario.command(ch, flush, "FLUSH", sets[ch])
+
+    def expect(results):
+        for ch in sets:
+            expect_causes(results, {ch: [TRUNCATED, NORMAL]})
+            scenarios.expect_payload(results, scenario, ch, [(1, 1, None)])
+            if results[ch].injections[-1][0] != flush:
+                raise ScenarioError("channel %d did not take the flush" % ch)
+
+    return [CheckedRun("", scenario, expect=expect)]
+
+def commit_edges(rng):
+    """Commits one sample before, on and after the stamps at which a burst opens and closes,
+    and one whose n_c comes just before the 16-bit stamp wraps while its park comes after.
+
+    Each commit changes the shape, so the next burst shows where the channel parked and
+    restarted. The commit in a burst that is still closing must wait for present to fall.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    shapes = [dict(rows=4, cols=4), dict(rows=2, cols=8)]
+    sets = [scenario.channel_set(0, 9600, 30000.0, -20.0, max_blocks=2, post_len=12,
+                                 **shapes[0])]
+    for k in range(1, 8):
+        sets.append(variant(sets[0], **shapes[k % 2]))
+    scenario.command(0, 0, "COMMIT", sets[0])
+    starts = []
+    start = 1500
+    for k in range(7):
+        if k == 6:
+            start = max(start, 65536 - 4000)
+        starts.append(start)
+        start = scenario.burst(0, sets[k], start, blocks=1) + 2200
+    scenario.burst(0, sets[7], start, blocks=1)
+    freeze(scenario)
+
+    edges = [("open", -1), ("open", 0), ("open", 1), ("close", 0), ("close", 1), ("close", -1)]
+    for k, (edge, offset) in enumerate(edges):
+        result = model_run(scenario, 0)
+        stamp = (result.open_stamps if edge == "open" else result.close_stamps)[k]
+        scenario.command(0, stamp + offset, "COMMIT", sets[k + 1])
+    result = model_run(scenario, 0)
+    if not result.open_stamps[6] < 65530 < result.close_stamps[6] - 100:
+        raise ScenarioError("the seventh burst does not cross the stamp wrap")
+    scenario.command(0, 65530, "COMMIT", sets[7])
+
+    def expect(results):
+        expect_causes(results, {0: [NORMAL] * 8})
+        scenarios.expect_payload(results, scenario, 0, [(n, n, None) for n in range(8)])
+        parks = results[0].parks
+        if len(parks) != 7 or not 65536 < parks[6]:
+            raise ScenarioError("the commits did not park as built")
+
+    return [CheckedRun("", scenario, expect=expect)]
+
 
 def shadow_word(name):
     return {"CTRL": 0, "FREQ": 1, "SHAPE": 5}[name]
@@ -511,11 +587,12 @@ def flush_at_park(rng):
     commit parks the channel, on channels 0, 1 and 2.
 
     The commit comes inside a burst, so the channel parks on the first symbol after the
-    burst whose present is low, at n_p. The flush is accepted in WAIT_IDLE in all three
-    cases: the park report of n_p cannot reach control one sample later, because the symbol
-    stamped n_p leaves the channelizer's FIR after that sample has been accepted and then
-    crosses four more units. The flush then applies the committed set at its own n_c, and
-    the channel's next burst is compared bit-exactly. One sample after n_p the model cannot
+    burst whose present is low, at n_p. The case expects the flush to be accepted in
+    WAIT_IDLE in all three cases. The report of n_p needs the symbol stamped n_p to pass the
+    FIR, timing recovery, the detector's CORDICs and the framer, which takes longer than one
+    sample spacing at the spacings used. The flush's PSLVERR is checked, so a report that
+    came first would show. The flush then applies the committed set at its own n_c, and the
+    channel's next burst is compared bit-exactly. One sample after n_p the model cannot
     take the commit (it reports the park first), so the model gets the flush alone, which
     gives the same output because a parked channel in SEARCH detects nothing before the
     flush. PARK_STAMP is not read for that channel, since the specification does not say
@@ -934,6 +1011,70 @@ def stalled_sink(rng):
     run.drops_at_end = 0
     return [run]
 
+def stalled_flush(rng):
+    """A flush and a quota shrink on a channel whose burst waits behind a stalled sink.
+
+    With TREADY low, channel 0's first maximum burst waits in two pages and its second is
+    dropped. The third is flushed inside its only block, so it closes TRUNCATED with no
+    payload in a third page, which its quota of three still allows, and it carries the
+    dropped flag. The fourth is dropped at its OPEN. A commit then shrinks the quota to two
+    pages while three are held, so PAGES_USED charges the three held pages until the sink
+    is released and drains them. The burst after the release carries the flag again.
+    """
+    scenario = Scenario(rng, ebn0_db=25.0)
+    centres = frequency_plan([9600, 9600])
+    a = scenario.channel_set(0, 9600, centres[0], -20.0, rows=16, cols=16, max_blocks=1,
+                             post_len=12)
+    small = variant(a, rows=4, cols=4)
+    other = scenario.channel_set(1, 9600, centres[1], -20.0, rows=8, cols=8, max_blocks=2)
+    scenario.command(0, 0, "COMMIT", a)
+    scenario.command(1, 0, "COMMIT", other)
+    end = 1500
+    for _ in range(4):
+        end = scenario.burst(0, a, end, blocks=1) + 800
+    t_commit = end + 200
+    scenario.command(0, t_commit, "COMMIT", small)
+    release = t_commit + 3000
+    scenario.burst(0, small, release + 1500, blocks=1)
+    scenario.burst(1, other, 4000, blocks=2)
+    freeze(scenario)
+
+    traced = model_run(scenario, 0, trace=True)
+    opened = traced.open_stamps[2]
+    scenario.command(0, opened + 100 * sps(9600), "FLUSH", a)
+    scenario.commands[0].sort(key=lambda command: command[0])
+    results = model_run(scenario, 0)
+    if len(results.close_stamps) != 5 or results.parks == []:
+        raise ScenarioError("channel 0 does not close five bursts and park")
+    quota = shadow.quota(shadow.from_channel_set(a))
+    shrunk = shadow.quota(shadow.from_channel_set(small))
+    other_quota = shadow.quota(shadow.from_channel_set(other))
+    if (quota, shrunk) != (3, 2):
+        raise ScenarioError("the quotas are not three and two pages")
+    before = results.close_stamps[3] + 150
+    retired = results.injections[-1][0] + channel_rx.RETIRE_MARGIN + 100
+    drained = release + 1000
+    if not retired < release - 50:
+        raise ScenarioError("the commit does not apply before the release")
+    quota_read = CHANNEL_BASE + REG_QUOTA
+    extra = [(before, "R", DROP_COUNT, 2, 0),
+             (before, "R", quota_read, quota | (3 << 16), 0),
+             (before, "R", PAGES_USED, quota + other_quota, 0),
+             (retired, "R", quota_read, shrunk | (3 << 16), 0),
+             (retired, "R", PAGES_USED, 3 + other_quota, 0),
+             (drained, "R", quota_read, shrunk, 0),
+             (drained, "R", PAGES_USED, shrunk + other_quota, 0)]
+
+    def expect(results):
+        kept = results[0]
+        if kept.causes != [NORMAL, TRUNCATED, NORMAL] or len(kept.bursts[1]) != 1:
+            raise ScenarioError("channel 0 does not keep the bursts as built")
+        if not all(burst[0][0] & out.DROPPED_BIT for burst in kept.bursts[1:]):
+            raise ScenarioError("the bursts after the drops have no flag")
+
+    return [CheckedRun("", scenario, expect=expect, extra=extra, drops={0: [1, 3]},
+                       stalls=[(1000, "%ds" % (release - 1000))])]
+
 
 # LIVE SINK AT FULL LOAD
 
@@ -1065,10 +1206,13 @@ CASES = {
     "commit_flush": Case(commit_flush, ("large", "small"), "ci"),
     "flush_at_park": Case(flush_at_park, ("large", "small"), "ci"),
     "refused_flush_at_park": Case(refused_flush_at_park, ("large", "small"), "ci"),
+    "flush_all": Case(flush_all, ("large", "small"), "ci"),
+    "commit_edges": Case(commit_edges, ("large", "small"), "ci"),
     "flush_traceback": Case(flush_traceback, ("large", "small"), "ci"),
     "admission_small": Case(admission("small"), ("small",), "ci"),
     "coef_banks": Case(coef_banks, ("large", "small"), "ci"),
     "stalled_sink": Case(stalled_sink, ("large", "small"), "ci"),
+    "stalled_flush": Case(stalled_flush, ("large", "small"), "ci"),
     "ready_full": Case(ready_full, ("large", "small"), "ci", "+ready=100"),
     "isolation_near": Case(isolation_near, ("large", "small"), "ci"),
     "ready_full_large": Case(ready_full_large, ("large",), "long", "+ready=100"),
