@@ -92,7 +92,7 @@ bind rdm_ctrl_apply rdm_ctrl_cov #(
     .cmd_flush      (cmd_flush),
     .report_valid   (park.report_valid),
     .report_ch      (report_ch),
-    .report_block   (report_block),
-    .report_block_ch(report_block_ch),
+    .report_block   (cmd_valid && cmd_flush),
+    .report_block_ch(cmd_ch),
     .late_report    (late_report)
 );

@@ -293,10 +293,11 @@ task automatic case_report_races();
   logic [31:0] data;
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 
-  // a FLUSH refused for its channel number takes nothing from the channel named by its low bits
+  // a refused FLUSH takes nothing from the channel named by its low bits, nor from its own
   injections_before = injections;
-  race_case(5, 32'(5 + NUM_CH) | RDM_COMMAND_FLUSH, REPORT_FIRST, 0, 1'b1, 1'b1, "flush past NUM_CH");
-  race_case(5, 32'(5) | RDM_COMMAND_FLUSH | RDM_COMMAND_COMMIT, REPORT_FIRST, 0, 1'b1, 1'b1, "flush with both bits");
+  race_case(5, 32'(5 + NUM_CH) | RDM_COMMAND_FLUSH, REPORT_AT_READY, 0, 1'b1, 1'b1, "flush past NUM_CH");
+  race_case(5, 32'(5) | RDM_COMMAND_FLUSH | RDM_COMMAND_COMMIT, REPORT_AT_READY, 0, 1'b1, 1'b1,
+            "flush with both bits");
 
   // an accepted FLUSH meets the report in its first cycle, later, and in its PREADY cycle
   race_case(5, 32'(5) | RDM_COMMAND_FLUSH, REPORT_FIRST, 0, 1'b1, 1'b1, "report in the first cycle of a flush");
@@ -560,9 +561,14 @@ endtask
 
 // RESET UNDER TRAFFIC
 task automatic case_reset_in_traffic();
+  logic [31:0] data;
   ready_percent = 50;
   send_interleaved(20, 200, NUM_CH);
+  commit_expect(1, 1'b0, 1'b1);
+  fade_event(1);
   wait_cycles(400);
+  rd(ch_reg(1, RDM_CH_STATE), data);
+  check((data & RDM_CH_STATE_APPLY_MASK) == RDM_APPLY_WAIT_IDLE, "channel 1 waits for its park report at the reset");
   do_reset(4);
   delivered_total += board.delivered;
   board.clear();
