@@ -33,15 +33,16 @@ COV_UNIT_RESULTS := $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(CO
 
 # TOP-LEVEL TESTS
 # The harness writes no coverage itself, so a bound module writes the counts when the model
-# finishes, into the build folder of its binary (coverage_<case folder>.dat). TOP_CFLAGS is
-# cleared so that the run-once code is compiled without optimization: at -O2 the coverage
-# set-up of the large build alone took over 20 minutes to compile.
+# finishes, into the build folder of its binary (coverage_<case folder>.dat). The -O2 of
+# TOP_CFLAGS moves to OPT_FAST, so that the run-once code is compiled without optimization: at
+# -O2 the coverage set-up of the large build alone took over 20 minutes to compile. TOP_CFLAGS
+# must not be empty, because the simulator's wrapper drops an empty argument.
 COV_TOP_RESULTS := $(patsubst $(RESULTS)/%,$(COV_DIR)/results/%,$(filter-out %_same_large.result %_same_small.result, \
                    $(filter $(RESULTS)/test/top_% $(RESULTS)/test/review_%,$(TEST_RESULTS))))
 
 coverage-top:
 	@rm -f $(COV_DIR)/top/*/coverage_*.dat
-	@$(if $(COV_TOP_RESULTS),$(MAKE) -s -k BUILD=$(COV_DIR) TOP_CFLAGS= VERILATOR_COVERAGE='$(COV_FLAGS) $(COV_DUMP)' \
+	@$(if $(COV_TOP_RESULTS),$(MAKE) -s -k BUILD=$(COV_DIR) TOP_CFLAGS=-g0 OPT_FAST=-O2 VERILATOR_COVERAGE='$(COV_FLAGS) $(COV_DUMP)' \
 	  $(COV_TOP_RESULTS) || true,true)
 
 # REPORT
