@@ -46,12 +46,13 @@ coverage-top:
 	  $(COV_TOP_RESULTS) || true,true)
 
 # REPORT
-# The report merges the counts per build, checks the figures and the cover points, and fails on a
-# missing or unparsed part. It is written also when a test fails, and the target then fails.
+# The report merges the counts per build and writes one result line per figure and per cover
+# point. A missing or unparsed count file fails, and so does a report that is not written.
 coverage: $(COV_UNIT_RESULTS) coverage-top
-	@$(SUMMARY) coverage-tests $(COV_UNIT_RESULTS) $(COV_TOP_RESULTS); tests=$$?; \
-	python3 dv/coverage/report.py --out $(COV_REPORT) --builds '$(BUILDS)' \
-	  --exclusions dv/coverage/exclusions.txt \
+	@rm -f $(COV_DIR)/results/coverage.result
+	@python3 dv/coverage/report.py --out $(COV_REPORT) --results $(COV_DIR)/results/coverage.result \
+	  --builds '$(BUILDS)' --exclusions dv/coverage/exclusions.txt \
 	  --units $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(COV_DIR)/test/$(t)/coverage_$(s).dat)) \
-	  $(foreach b,$(BUILDS),--top $(b) $(COV_DIR)/top/$(b) $(words $(filter %_$(b).result,$(COV_TOP_RESULTS)))); \
-	report=$$?; test $$tests -eq 0 && test $$report -eq 0
+	  $(foreach b,$(BUILDS),--top $(b) $(COV_DIR)/top/$(b) $(words $(filter %_$(b).result,$(COV_TOP_RESULTS)))) || true
+	@sed -n '/^Build/,/^Branches not taken/p' $(COV_REPORT) 2>/dev/null | grep -v '^Branches' || true
+	@$(SUMMARY) coverage $(COV_UNIT_RESULTS) $(COV_TOP_RESULTS) $(COV_DIR)/results/coverage.result

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Merge Verilator coverage per build, write the report and check it against the targets."""
+"""Merge Verilator coverage per build, write the report, and write one result line per figure and
+per cover point for the summary, which fails on a failure not listed as a known issue."""
 import argparse
 import fnmatch
 import re
@@ -131,6 +132,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
+    parser.add_argument("--results", required=True)
     parser.add_argument("--builds", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--units", nargs="*", default=[])
@@ -138,6 +140,7 @@ def main():
     args = parser.parse_args()
 
     problems = []
+    results = []
     rules = read_exclusions(args.exclusions)
     unit_files = [Path(name) for name in args.units]
     for missing in [name for name in unit_files if not name.exists()]:
@@ -177,10 +180,9 @@ def main():
             report.append(f"{'total':8} {sum(line_hit.values()):>6} / {sum(line_total.values()):<5} "
                           f"{lines_all:>7.1f} {sum(branch_hit.values()):>6} / {sum(branch_total.values()):<5} "
                           f"{branches_all:>8.1f}")
-            if lines_all < TARGET:
-                problems.append(f"{build}: lines {lines_all:.1f}% under {TARGET:.0f}%")
-            if branches_all < TARGET:
-                problems.append(f"{build}: branches {branches_all:.1f}% under {TARGET:.0f}%")
+            for name, figure in (("lines", lines_all), ("branches", branches_all)):
+                verdict = "PASS" if figure >= TARGET else f"FAIL under {TARGET:.0f}%:"
+                results.append(f"coverage/{build}/{name} {verdict} {figure:.1f}%")
 
             holes = sorted({key[:2] for key, count in branches.items() if count == 0})
             report += ["", "Branches not taken:"]
@@ -197,15 +199,16 @@ def main():
     for (file, line, name), counts in sorted(all_covers.items()):
         label = f"{Path(file).stem}.{name or line}"
         report.append(f"{label:56} " + " ".join(f"{counts.get(build, 0):>8}" for build in builds))
-        if not any(counts.values()):
-            problems.append(f"cover point {label} ({file}:{line}) is never hit")
+        verdict = "PASS" if any(counts.values()) else f"FAIL never hit ({file}:{line})"
+        results.append(f"coverage/cover/{label} {verdict}")
 
-    report += ["", "Result", "------", ""]
-    report += [f"FAIL {problem}" for problem in problems] or ["PASS"]
+    results += [f"coverage/counts FAIL {problem}" for problem in problems]
+    report += ["", "Results", "-------", ""] + results
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text("\n".join(report) + "\n")
-    print("\n".join(report))
-    return 1 if problems else 0
+    Path(args.results).write_text("\n".join(results) + "\n")
+    print(f"coverage report in {args.out}")
+    return 0
 
 
 if __name__ == "__main__":
