@@ -206,6 +206,7 @@ def main():
     report += ["", "Results", "-------", ""] + results
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text("\n".join(report) + "\n")
+    Path(args.results).parent.mkdir(parents=True, exist_ok=True)
     Path(args.results).write_text("\n".join(results) + "\n")
     print(f"coverage report in {args.out}")
     return 0
