@@ -277,20 +277,16 @@ r = s·exp(−jπn/2), that is (s, 0), (0, −s), (−s, 0) or (0, s) for n mod 
 and while it is low both hold. With the pulse centre at c samples,
 arg W = −2π·c/4.
 
-Two events clear W and P, so that the averages of one burst cannot pull the
-next:
+In acquisition mode, when ``present`` rises (high on this sample, low on the
+channel's previous sample), W and P are cleared just before the update, so
+that the averages of one burst cannot pull the next. The mode for this rule
+is that of the last symbol emitted, acquisition before the first, and the
+previous sample's ``present`` is low after a restart.
 
-* Rise of ``present``. In acquisition mode, when ``present`` rises (high on
-  this sample, low on the channel's previous sample), W and P are cleared
-  just before the update. The mode for this rule is that of the last symbol
-  emitted, acquisition before the first, and the previous sample's
-  ``present`` is low after a restart.
-* Fall of the burst state. When symbol j is emitted in acquisition mode and
-  symbol j − 1 was emitted in tracking mode, W and P are set to zero after the
-  update by sample n, the sample that emits symbol j. The phase detector of
-  symbol j therefore sees W = 0 and votes 0. This covers a burst that follows
-  a much stronger one closely, where ``present`` stays high between them (it
-  takes about 30 symbols to fall after a burst 20 dB stronger).
+A fall of the burst state clears the Doppler average Z (detector, step 2) but
+not W and P. The loop reacquires within the next prefix without that clear,
+and a clear there shifts the loop's dither enough to let the framer open some
+bursts inside their prefix.
 
 Symbol position and interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -231,9 +231,6 @@ class Receiver:
             last_track = mode_track
             mode_track = j >= F_DELAY and burst_state[j - F_DELAY]
             burst_fell = last_track and not mode_track
-            if burst_fell:
-                w = 0j
-                power = 0.0
             k = int(pos // 8) - 1
             mu = pos % 8
             x_minus = farrow(x[k - 1], x[k], x[k + 1], x[k + 2], mu)

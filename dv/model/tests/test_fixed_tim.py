@@ -81,21 +81,18 @@ def test_acquisition_steps_follow_the_timing_wave():
     assert abs(((positions[-1] - 8 + 16) % 32) - 16) <= 2
 
 
-def test_fall_of_the_burst_state_clears_the_timing_wave():
+def test_fall_of_the_burst_state_keeps_the_timing_wave():
     # Burst state 1 for symbols 0 to 5, so symbols 4 to 9 track and symbol 10
-    # is the first in acquisition after tracking.
-    timing = tim.Timing(FIELDS, lambda k: int(k <= 5))
-    emitted = []
+    # is the first in acquisition after tracking. The twin never falls.
+    falling = tim.Timing(FIELDS, lambda k: int(k <= 5))
+    steady = tim.Timing(FIELDS, lambda k: 1)
+    modes = []
     for n in range(60):
         i = 4000 if n % 4 == 1 else 500
-        out = timing.step(i, 0, 1, 20, n)
+        out = falling.step(i, 0, 1, 20, n)
+        steady.step(i, 0, 1, 20, n)
         if out is not None:
-            emitted.append((out, timing.w_re, timing.w_im, timing.power))
-    modes = [out.track for out, _, _, _ in emitted]
+            modes.append(out.track)
+        assert (falling.w_re, falling.w_im, falling.power) == (steady.w_re, steady.w_im, steady.power)
     assert modes[:12] == [0] * 4 + [1] * 6 + [0] * 2
-    for out, w_re, w_im, power in emitted[:12]:
-        if out.j == 10:
-            assert (w_re, w_im, power) == (0, 0, 0)
-        else:
-            assert power > 0
-    assert emitted[11][0].pos == emitted[10][0].pos + 32      # vote 0 at the clear
+    assert falling.power > 0

@@ -84,8 +84,6 @@ class Timing:
         j = self.j
         self.j += 1
         track = int(j >= F_DELAY and bool(self.burst_state(j - F_DELAY)))
-        if self.track and not track:
-            self.w_re = self.w_im = self.power = 0
         self.track = track
         k = (self.pos >> 3) - 1
         mu = self.pos & 7
