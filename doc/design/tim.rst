@@ -42,13 +42,9 @@ absent sample, and S4 adds it to the average. The subtraction in S3 selects
 its upper half by the lower carry, because the rotation and the restart
 come before it.
 
-W and P are cleared in two cases. On a rise of ``present`` in acquisition, S3
-takes zero as the average before the subtraction. When the sample emits the
-first symbol after a burst (its mode is acquisition and the last symbol's was
-tracking), S3 registers a zero base and a zero step instead, so that S4 gives
-W = P = 0 after the update and the phase detector of that symbol votes 0. The
-mode of the new symbol is known in S2 from the framer feedback, so this clear
-adds only a gate in front of the S3 registers.
+On a rise of ``present`` in acquisition, S3 takes zero as the average before
+the subtraction, which clears W and P. A fall of the burst state leaves
+them as they are, and only the detector clears its Doppler average then.
 
 The phase detector never forms the products. Its rows are shifted copies of
 Im(W) and Re(W), one for each signed digit of COS and SIN, together with one

@@ -363,7 +363,6 @@ module rdm_tim
   logic                     s3_emit;
   logic                     s3_track;
   logic                     s3_clear;
-  logic                     s3_burst_end;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -380,27 +379,23 @@ module rdm_tim
   // Averages restart on a rise of present only while the loop acquires.
   assign s3_clear = s3_item.present && !s3_prev_present && !s3_loop.track;
 
-  // They are zeroed after the update when this sample emits the first symbol after a burst.
-  assign s3_burst_end = s3_emit && s3_loop.track && !s3_track;
-
   logic signed [WAVE_W-1:0] wave_re;
   logic signed [WAVE_W-1:0] wave_im;
   logic        [ PWR_W-1:0] wave_pwr;
 
   rdm_tim_wave u_wave (
-      .clk        (clk),
-      .enable     (advance),
-      .square     (s3_square),
-      .phase      (s3_phase),
-      .present    (s3_item.present),
-      .clear      (s3_clear),
-      .clear_after(s3_burst_end),
-      .w_re       (s3_loop.w_re),
-      .w_im       (s3_loop.w_im),
-      .pwr        (s3_loop.pwr),
-      .w_re_next  (wave_re),
-      .w_im_next  (wave_im),
-      .pwr_next   (wave_pwr)
+      .clk      (clk),
+      .enable   (advance),
+      .square   (s3_square),
+      .phase    (s3_phase),
+      .present  (s3_item.present),
+      .clear    (s3_clear),
+      .w_re     (s3_loop.w_re),
+      .w_im     (s3_loop.w_im),
+      .pwr      (s3_loop.pwr),
+      .w_re_next(wave_re),
+      .w_im_next(wave_im),
+      .pwr_next (wave_pwr)
   );
 
   tim_loop_ctx_t s4_loop;

@@ -8,12 +8,11 @@ module rdm_tim_wave
     input  logic        [  SQ_W-1:0] square,
     input  logic        [       1:0] phase,
     input  logic                     present,
-    input  logic                     clear,        // zero the averages before the update
-    input  logic                     clear_after,  // zero them after the update
+    input  logic                     clear,
     input  logic signed [WAVE_W-1:0] w_re,
     input  logic signed [WAVE_W-1:0] w_im,
     input  logic        [ PWR_W-1:0] pwr,
-    output logic signed [WAVE_W-1:0] w_re_next,    // one stage after the inputs
+    output logic signed [WAVE_W-1:0] w_re_next,  // one stage after the inputs
     output logic signed [WAVE_W-1:0] w_im_next,
     output logic        [ PWR_W-1:0] pwr_next
 );
@@ -67,8 +66,7 @@ module rdm_tim_wave
 
   // LEAKY AVERAGES
   // The step toward the input is registered before it is added, so each stage holds one carry
-  // chain. An absent sample gets a zero step, which keeps the averages as they were, and a
-  // clear after the update zeroes both the base and the step.
+  // chain. An absent sample gets a zero step, which keeps the averages as they were.
   logic                     restart;
   logic signed [DIFF_W-1:0] base_re;
   logic signed [DIFF_W-1:0] base_im;
@@ -94,12 +92,12 @@ module rdm_tim_wave
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      base_re_q  <= clear_after ? '0 : base_re;
-      base_im_q  <= clear_after ? '0 : base_im;
-      base_pwr_q <= clear_after ? '0 : base_pwr;
-      step_re_q  <= (present && !clear_after) ? STEP_W'(diff_re >>> TW_K) : '0;
-      step_im_q  <= (present && !clear_after) ? STEP_W'(diff_im >>> TW_K) : '0;
-      step_pwr_q <= (present && !clear_after) ? STEP_W'(diff_pwr >>> TW_K) : '0;
+      base_re_q  <= base_re;
+      base_im_q  <= base_im;
+      base_pwr_q <= base_pwr;
+      step_re_q  <= present ? STEP_W'(diff_re >>> TW_K) : '0;
+      step_im_q  <= present ? STEP_W'(diff_im >>> TW_K) : '0;
+      step_pwr_q <= present ? STEP_W'(diff_pwr >>> TW_K) : '0;
     end
   end
 

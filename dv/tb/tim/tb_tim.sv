@@ -86,11 +86,10 @@ module tb_tim;
     $display("tracking symbols %0d, tracking steps %0d, N doubled %0d (%0d at N_MAX), halved %0d",
              tb_tim_ref::tracked, tb_tim_ref::stepped, tb_tim_ref::grown, tb_tim_ref::capped,
              tb_tim_ref::shrunk);
-    $display("gated or zero votes %0d, wave restarts on present %0d and on burst end %0d",
-             tb_tim_ref::quiet, tb_tim_ref::cleared, tb_tim_ref::fell);
+    $display("gated or zero votes %0d, wave restarts %0d", tb_tim_ref::quiet, tb_tim_ref::cleared);
     if (tb_tim_ref::tracked < 1000 || tb_tim_ref::stepped == 0 || tb_tim_ref::grown == 0 ||
         tb_tim_ref::capped == 0 || tb_tim_ref::shrunk == 0 || tb_tim_ref::quiet == 0 ||
-        tb_tim_ref::cleared == 0 || tb_tim_ref::fell == 0) begin
+        tb_tim_ref::cleared == 0) begin
       $error("a loop feature was never exercised");
       failures++;
     end

@@ -105,7 +105,6 @@ package tb_tim_pkg;
     static int     stepped;
     static int     quiet;
     static int     cleared;
-    static int     fell;
     static int     capped;
 
     static longint cos_table           [32];
@@ -173,7 +172,6 @@ package tb_tim_pkg;
       longint phase_error;
       longint delta;
       int     vote;
-      bit     track_next;
 
       xi.push_back(sample_i);
       xq.push_back(sample_q);
@@ -216,15 +214,8 @@ package tb_tim_pkg;
         return 1'b0;
       end
 
-      // symbol, and a fall of the burst state zeroes the averages after this sample's update
-      track_next = (j >= F_DELAY) && plan.at(j - F_DELAY);
-      if (mode_track && !track_next) begin
-        w_re = 0;
-        w_im = 0;
-        pwr  = 0;
-        fell++;
-      end
-      mode_track  = track_next;
+      // symbol
+      mode_track  = (j >= F_DELAY) && plan.at(j - F_DELAY);
       k           = pos / 8 - 1;
       mu          = pos % 8;
       sym.hdr     = hdr;
