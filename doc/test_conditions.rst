@@ -169,10 +169,10 @@ current specification (see below), with the same command.
 ========================================  ======================  ======================
 floating-point receiver, 10 seeds         level of each symbol    slow level (current)
 ========================================  ======================  ======================
-every estimate as specified               6.8e-3 (198 of 200)     5.0e-3 (198 of 200)
-true carrier offset                       5.2e-3 (199 of 200)     4.0e-3 (199 of 200)
+every estimate as specified               6.8e-3 (198 of 200)     4.9e-3 (198 of 200)
+true carrier offset                       5.2e-3 (199 of 200)     3.9e-3 (199 of 200)
 true symbol timing                        6.3e-3 (198 of 200)     4.9e-3 (198 of 200)
-true level                                4.1e-3 (197 of 200)     4.1e-3 (196 of 200)
+true level                                4.1e-3 (197 of 200)     4.1e-3 (197 of 200)
 all three true                            3.1e-3 (197 of 200)     3.1e-3 (197 of 200)
 ========================================  ======================  ======================
 
@@ -199,7 +199,7 @@ level exponent of each symbol, clamp of each rail     6.8e-3      6.6e-3
 exponent held from the last acquisition symbol,       4.5e-3      5.5e-3
 clamp of each rail
 held exponent, shift limiter                          4.5e-3      5.0e-3
-slow average of the exponent, shift limiter           5.0e-3      5.3e-3
+slow average of the exponent, shift limiter           4.9e-3      5.1e-3
 (specified)
 ====================================================  ==========  ==========
 
@@ -209,7 +209,7 @@ differences of 10% are within the spread. The 600 bursts of the fixed against
 float measurement below give firmer figures:
 
 * At 11 dB the level of each symbol gave 6.9e-3 (float) and 7.1e-3 (fixed),
-  with 596 bursts detected, against 5.0e-3 and 5.2e-3 with the slow level.
+  with 596 bursts detected, against 5.0e-3 and 5.3e-3 with the slow level.
 * The held exponent (with the shift limiter) reached a BER of 1e-3 at
   12.67 dB in the floating-point receiver and at 13.07 dB in the bit-exact
   one, 0.40 dB apart and outside the bound. In a shadowing dip of 8 dB the
@@ -219,7 +219,7 @@ float measurement below give firmer figures:
 The slow average (32-symbol time constant) follows the shadowing but not the
 Rician fading, which keeps the soft values in range, and it is the rule of
 the specification. It gives up about 0.1 dB of the floating-point result of
-the held exponent and gains 0.24 dB in the bit-exact receiver.
+the held exponent and gains 0.26 dB in the bit-exact receiver.
 
 The clamp of each rail turns a strong symbol towards a diagonal, while the
 shift limiter scales both rails alike. The table gives the soft rail
@@ -248,30 +248,30 @@ Both receivers ran on the same samples, seeds 1 to 6 with 100 bursts each
 ==========  ==============  ==========  ==========  ===================  ===================
 Eb/N0 (dB)  detected        float BER   fixed BER   float, with missed   fixed, with missed
 ==========  ==============  ==========  ==========  ===================  ===================
-11          595 of 600      4.96e-3     5.21e-3     1.33e-2              1.35e-2
-12          596 of 600      2.21e-3     2.27e-3     8.9e-3               8.9e-3
-13          596 of 600      8.1e-4      8.4e-4      7.5e-3               7.5e-3
-14          595 of 600      5.0e-4      4.7e-4      8.8e-3               8.8e-3
+11          596 of 600      5.03e-3     5.29e-3     1.17e-2              1.19e-2
+12          596 of 600      2.06e-3     2.15e-3     8.7e-3               8.8e-3
+13          597 of 600      8.2e-4      8.3e-4      5.8e-3               5.8e-3
+14          596 of 600      5.4e-4      4.9e-4      7.2e-3               7.2e-3
 ==========  ==============  ==========  ==========  ===================  ===================
 
 Both receivers detected the same number of bursts at every point. The BER of
-1e-3 is reached at 12.79 dB by the floating-point receiver and at 12.83 dB by
-the bit-exact one, so the fixed-point loss is 0.04 dB against the bound of
+1e-3 is reached at 12.79 dB by the floating-point receiver and at 12.81 dB by
+the bit-exact one, so the fixed-point loss is 0.02 dB against the bound of
 0.3 dB. The number of missed bursts does not fall with Eb/N0, and with them
-counted as errors the BER stays near 1e-2.
+counted as errors the BER stays between 6e-3 and 1.2e-2.
 
 Status against the targets
 --------------------------
 
 * BER. Not met. With the receiver as specified the BER at 11 dB is 5.0e-3
-  in the floating-point receiver and 5.2e-3 in the bit-exact one, and
+  in the floating-point receiver and 5.3e-3 in the bit-exact one, and
   1e-3 is reached about 1.8 dB higher.
-* Fixed against float. Met in the models (0.04 dB). The design is measured
+* Fixed against float. Met in the models (0.02 dB). The design is measured
   by the top-level harness.
-* Preamble detection. 595 of 600 bursts at 11 dB (99.2%).
+* Preamble detection. 596 of 600 bursts at 11 dB (99.3%).
 * False alarms. No burst opened in 99,999 symbols of noise at the 11 dB
   noise power, in the floating-point receiver (``--noise-only 100000``).
 * AWGN. Seed 1 at 11 dB gave no error in 20,160 bits in either receiver,
-  and at 8 dB 27 errors (float) and 37 (fixed).
+  and at 8 dB 27 errors (float) and 42 (fixed).
 * Fade recovery. The floating-point receiver passes the model's test of it
   at 9,600 sym/s.
