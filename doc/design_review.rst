@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second review of the plan added cases S1 to S5. The
 table keeps each failing case, its severity, the fix and the test or run that
-covers it. A covering test marked "planned" does not exist yet and is listed
-in the known issues of the README.
+covers it.
 
 First review
 ------------
@@ -74,7 +73,10 @@ First review
      - serious
      - Per-channel page quotas in admission; a burst drops only at its own
        channel's quota; the drop flag survives applies.
-     - planned: stalled-sink test with and without activity on other channels
+     - ``reconfig_stalled_sink``: whole drops behind a stalled sink, the
+       dropped flag surviving an apply, DROP_COUNT, no input overrun, and the
+       other channel's bursts unchanged; ``reconfig_stalled_flush``: a flush
+       and a quota shrink behind the stall
    * - R8
      - Admission counted words, but pages are whole, so 48 bursts of 161
        words need 528 pages of 512.
@@ -87,7 +89,8 @@ First review
      - minor
      - Soft rails are 7 bits.
      - lint (``make lint``) and the ``ddet`` checker's soft-range assertion;
-       the fixed-point BER run is planned
+       ``make target-fixed``: the design reaches a BER of 1e-3 within 0.3 dB
+       of the floating-point receiver on the same noise
    * - R10
      - The NCO phase sat in a store accessed at the decimated rate.
      - minor
@@ -140,8 +143,8 @@ Second review
      - Admission charges each channel the largest of its active quota, its
        pending quota and the pages it holds.
      - ``ctrl_out`` testbench: held pages above a shrunk quota are charged
-       and a commit one page over is refused; the three-channel top-level case
-       is planned
+       and a commit one page over is refused; ``reconfig_stalled_flush``:
+       PAGES_USED charges the held pages of a shrunk quota until they drain
    * - S2
      - A commit parks a channel on a sync symbol that is still arriving, and
        the marker clears the burst with no end marker.
@@ -163,10 +166,12 @@ Second review
        preamble away, so a weaker burst at another offset is missed.
      - serious
      - In acquisition mode W, P and Z clear when ``present`` rises; the mode
-       travels with each symbol.
-     - ``review_weak_after_strong`` (40-symbol gap) passes;
-       ``review_weak_after_strong_close`` (24-symbol gap) fails and is a
-       known issue, because ``present`` never falls between the bursts
+       travels with each symbol. Z also clears when the burst state falls,
+       because ``present`` can stay high between a strong burst and a weak
+       one that follows it closely.
+     - ``review_weak_after_strong`` (40-symbol gap) and
+       ``review_weak_after_strong_close`` (24-symbol gap, 20 dB weaker), both
+       builds
    * - S5
      - A slow but not stalled sink drains in close order, so one channel's
        long burst delays another's until its quota fills.

@@ -52,10 +52,26 @@ Features and tests
    * - many channels, isolation, reconfiguration, fades
      - top-level scenarios and review cases below
      - every channel's bursts bit-exact against the model
-   * - reset in mid-traffic at the top level, drops at the top level,
-       counters against the model, formal proofs in CI
-     - not built yet
-     - listed in the known issues of the README
+   * - apply handshake, reset in mid-traffic, admission, bank locks and drops
+       at the top level
+     - ``reconfig_*``
+     - bursts, stamps and register reads against the model
+   * - counters, interrupt, register reset values
+     - ``counters_*``
+     - counters against the model's count of the same events, IRQ_STATUS
+       and the irq pin, every register against include/rdm_regs.h
+   * - receiver targets
+     - ``target_*_short`` in CI, ``make targets`` outside it
+     - BER, fixed against float, detection, false alarms and fade recovery
+       under doc/test_conditions.rst
+   * - apply handshake and sweep, unbounded proofs at four channels
+     - ``make formal``
+     - the properties of formal/README.rst, each also concurrent SVA in the
+       ``ctrl_out`` and ``chan`` testbenches
+   * - invariants at the top level
+     - rtl/top/rdm_top_chk.sv, bound in every top-level run
+     - reset quiet, stream hold, one end per started burst per channel on the
+       internal links, no interleaving on m_axis, one marker per command
 
 Top-level scenarios
 -------------------
@@ -88,6 +104,39 @@ isolation_large_*    large   top-long  the isolation runs, 4 watched of 26 chann
 The model's own cases (``top_single``, ``top_rates``, ``top_reconfig``,
 ``top_fade``) run in both builds in ``make test``.
 
+Reconfiguration cases
+---------------------
+
+The cases in dv/top/reconfig.py run in both builds in ``make test``. After
+every apply they read RESTART_STAMP, COMMIT_STAMP, PARK_STAMP and STATE
+against the model.
+
+=========================  ==========================================================  ==========
+case                       checks                                                      rows
+=========================  ==========================================================  ==========
+reset_traffic              two resets in mid-traffic, one cutting a packet, a commit    corners
+                           waiting at the second, accesses in the first cycle after
+                           reset; a second seed of the random start state
+commit_flush               park and injection at n_p + 128, flush ending a burst        R6
+                           TRUNCATED, flush replacing a waiting commit, commands on a
+                           disabled channel, refused writes while an apply is open
+flush_at_park              FLUSH at n_p − 1, n_p and n_p + 1                            R6
+refused_flush_at_park      refused commands back to back across the park report         R6
+flush_all                  every channel flushed before one sample                      R4
+commit_edges               commits at a burst's open and close stamps ±1, stamp wrap    S2
+flush_traceback            flush 0, 3 and 8 samples after a 16 x 16 block               corners
+admission                  exactly at the rate budget and pool, one unit or page over,  R2 R8
+                           every consistency rule, refusals change nothing
+coef_banks                 locked-bank writes refused, a free bank used after an apply  R11
+stalled_sink               whole drops, flag across an apply, DROP_COUNT, no overrun    R7 R13
+stalled_flush              flush and quota shrink behind a stalled sink                 R7 S1
+ready_full                 always-ready sink, every channel at its maximum burst        R8
+isolation_near_*           host activity inside every watched sync word, retunes,       R6 S2
+                           coefficient writes; watched channels bit-identical
+=========================  ==========================================================  ==========
+
+``make top-reconfig-long`` runs ready_full on 48 channels.
+
 Review cases
 ------------
 
@@ -100,7 +149,7 @@ case                     checks                                                 
 =======================  =========================================================  ==========
 review_level_*           input levels from −40 to −3 dBFS decode without error      R1
 review_post_window       6 x 6 with L_post 32 and W 4, a refused 5 x 7                R2 R12
-review_no_postamble      NO_POSTAMBLE at MAX_BLOCKS                                 R12
+review_no_postamble      NO_POSTAMBLE at MAX_BLOCKS, then a normal burst            R12
 review_full_bursts       a full-length burst on every channel, pool at its limit    R8
 review_constant_run      1,024 symbols of constant data, then random data           S3
 review_weak_after_*      a strong burst at +Rs/8, then one 20 dB weaker at −Rs/8    S4
@@ -114,14 +163,30 @@ review_doppler_*         ±Rs/8 at every rate                                   
 Cover points
 ------------
 
-* Every end cause on every build (NORMAL, NO_POSTAMBLE, LOST, TRUNCATED).
-* Postamble found at each offset 0 to W.
-* Shapes R·C = 16 and 256, R = 1, C = 1, R = 16, C = 16.
-* Apply paths: commit on an enabled channel, commit on a disabled channel,
-  flush in IDLE, flush in WAIT_IDLE, late park report.
-* Every APB error case.
-* TREADY held low long enough to drop a burst, and released.
-* Timing steps across a sample boundary in both directions (3 and 5 samples).
-* N reaching N_MAX in a fade and returning to N_TRACK.
-* Park with ``present`` low after a commit that landed inside a sync word.
-* Sample spacing at S_min and input overrun below it.
+The cover points are cover properties in the cover modules rtl/*/rdm_*_cov.sv,
+bound into the units. ``make coverage`` fails when one is not hit, unless it
+is listed in dv/known_issues.txt.
+
+==================  ==============================================================
+module              points
+==================  ==============================================================
+``rdm_out_cov``     each end cause, a status-only burst, a payload word with the
+                    fade tag, a drop at OPEN and inside a burst, a reported drop,
+                    TREADY low for 64 cycles and released
+``rdm_ctrl_cov``    every apply state step, commit on an enabled and on a disabled
+                    channel, flush in IDLE and in WAIT_IDLE, a late park report,
+                    a park report meeting an accepted FLUSH of its channel
+``rdm_dec_cov``     R·C of 16 and 256, R and C of 1 and 16, each end cause, a
+                    flush and a truncation during traceback
+``rdm_chan_cov``    each rate, a marker and a flush marker, the FIR queue at one
+                    entry per channel or more, an input overrun
+``rdm_tim_cov``     N reaching N_MAX and returning to N_TRACK, timing steps over
+                    3 and 5 samples
+``rdm_frm_cov``     a postamble found at each end of its window, a park report,
+                    back-to-back items of one channel
+==================  ==============================================================
+
+Not built as cover points: every APB error case, a park with ``present`` low
+after a commit inside a sync word (``reconfig_commit_edges`` and
+``isolation_busy`` drive it but nothing counts it), and sample spacing exactly
+at S_min. The FIR queue cannot fill by design.
