@@ -13,10 +13,14 @@ interface rdm_out_ctl_if #(
   logic [CH_W-1:0]       drop_ch;
   logic                  deliver_valid;    // the last word of a burst left m_axis
   logic [CH_W-1:0]       deliver_ch;
-  end_cause_e            deliver_cause;
+  logic                  close_valid;      // a CLOSE item reached the output unit
+  logic [CH_W-1:0]       close_ch;
+  end_cause_e            close_cause;
 
   modport ctrl (output quota, input held, input retire_valid, input retire_ch, input drop_valid,
-                input drop_ch, input deliver_valid, input deliver_ch, input deliver_cause);
+                input drop_ch, input deliver_valid, input deliver_ch, input close_valid, input close_ch,
+                input close_cause);
   modport out  (input quota, output held, output retire_valid, output retire_ch, output drop_valid,
-                output drop_ch, output deliver_valid, output deliver_ch, output deliver_cause);
+                output drop_ch, output deliver_valid, output deliver_ch, output close_valid, output close_ch,
+                output close_cause);
 endinterface

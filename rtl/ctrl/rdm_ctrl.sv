@@ -183,10 +183,10 @@ module rdm_ctrl #(
   logic [2:0]       count_overflow;
 
   assign count_event[0]    = outc.deliver_valid;
-  assign count_event[1]    = outc.deliver_valid && (outc.deliver_cause inside {END_NO_POSTAMBLE, END_LOST});
+  assign count_event[1]    = outc.close_valid && (outc.close_cause inside {END_NO_POSTAMBLE, END_LOST});
   assign count_event[2]    = evt.fade_onset;
   assign count_event_ch[0] = outc.deliver_ch[IDX_W-1:0];
-  assign count_event_ch[1] = outc.deliver_ch[IDX_W-1:0];
+  assign count_event_ch[1] = outc.close_ch[IDX_W-1:0];
   assign count_event_ch[2] = evt.fade_ch[IDX_W-1:0];
 
   for (genvar bank = 0; bank < 3; bank++) begin : g_count

@@ -19,6 +19,9 @@ module rdm_ctrl_chk #(
   input logic [5:0]            inject_ch,
   input logic                  retire_valid,
   input logic [5:0]            retire_ch,
+  input logic                  close_valid,
+  input logic [5:0]            close_ch,
+  input rdm_pkg::end_cause_e   close_cause,
   input logic                  misorder,
   input logic [2:0]            count_overflow,
   input logic                  coef_req,
@@ -65,6 +68,11 @@ module rdm_ctrl_chk #(
 
   a_counter_slot: assert property (count_overflow == '0)
     else $error("rdm_ctrl: counter event lost");
+
+  // A close event carries no handshake. Its channel indexes the counter bank,
+  // so one past NUM_CH would count on a channel that the index aliases.
+  a_close_event: assert property (close_valid |-> (32'(close_ch) < NUM_CH) && !$isunknown(close_cause))
+    else $error("rdm_ctrl: close event of channel %0d", close_ch);
 
   // INTERRUPT
   a_irq_level: assert property (irq == ((irq_status & irq_enable) != '0))

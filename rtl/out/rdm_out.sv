@@ -430,24 +430,29 @@ module rdm_out #(
     .m_axis_tlast (m_axis_tlast),
     .deliver_valid(ctl.deliver_valid),
     .deliver_ch   (ctl.deliver_ch),
-    .deliver_cause(ctl.deliver_cause),
     .overflow     (drain_overflow)
   );
 
   // EVENTS TO CONTROL
+  // Every CLOSE is reported, also that of a burst already dropped, because
+  // FALSE_ALARMS counts bursts at their close whatever the sink does.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl.retire_valid <= 1'b0;
       ctl.drop_valid   <= 1'b0;
+      ctl.close_valid  <= 1'b0;
       overflow         <= 1'b0;
     end else begin
       ctl.retire_valid <= s1_valid && !is_data;
       ctl.drop_valid   <= do_drop;
+      ctl.close_valid  <= s1_valid && is_data && (s1_item == OITEM_CLOSE);
       overflow         <= (s1_valid && is_data && alloc_miss && (s1_item == OITEM_OPEN || needs_page)) ||
                           free_overflow || burst_overflow || drain_overflow;
     end
-    ctl.retire_ch <= s1_ch;
-    ctl.drop_ch   <= s1_ch;
+    ctl.retire_ch   <= s1_ch;
+    ctl.drop_ch     <= s1_ch;
+    ctl.close_ch    <= s1_ch;
+    ctl.close_cause <= s1_cause;
   end
 
 endmodule

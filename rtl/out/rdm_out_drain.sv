@@ -40,7 +40,6 @@ module rdm_out_drain #(
 
   output logic                              deliver_valid,
   output logic [rdm_pkg::CH_W-1:0]          deliver_ch,
-  output rdm_pkg::end_cause_e               deliver_cause,
   output logic                              overflow
 );
 
@@ -64,7 +63,6 @@ module rdm_out_drain #(
   localparam int unsigned OUT_LIMIT  = 8;   // queued plus in flight
 
   typedef struct packed {
-    end_cause_e       cause;
     logic             last;
     tuser_t           user;
     logic [31:0]      data;
@@ -203,7 +201,6 @@ module rdm_out_drain #(
   always_comb begin
     issued                = '0;
     issued.status         = is_status;
-    issued.word.cause     = cur_cause;
     issued.word.last      = is_last;
     issued.word.user.ch   = cur_ch;
     issued.word.user.start = is_status;
@@ -271,8 +268,7 @@ module rdm_out_drain #(
     end else begin
       deliver_valid <= out_valid && m_axis_tready && out_word.last;
     end
-    deliver_ch    <= out_word.user.ch;
-    deliver_cause <= out_word.cause;
+    deliver_ch <= out_word.user.ch;
   end
 
 endmodule
