@@ -618,6 +618,29 @@ module tb_ctrl_out;
     end
   end
 
+  // CLOSE EVENTS
+  // Each close event is logged with its cycle as control sees it, and the longest run of
+  // consecutive cycles with one is kept, to show that events came in every cycle.
+  int unsigned close_log_cycle [$];
+  int unsigned close_log_ch [$];
+  bit          close_log_alarm [$];
+  int unsigned close_run = 0;
+  int unsigned close_run_max = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && outc.close_valid) begin
+      close_log_cycle.push_back(cycle);
+      close_log_ch.push_back(outc.close_ch);
+      close_log_alarm.push_back(outc.close_cause inside {END_NO_POSTAMBLE, END_LOST});
+      close_run++;
+      if (close_run > close_run_max) begin
+        close_run_max = close_run;
+      end
+    end else begin
+      close_run = 0;
+    end
+  end
+
   // HELPERS
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);

@@ -93,6 +93,9 @@ task automatic case_apb_errors();
   rd_expect(16'(RDM_IRQ_STATUS), RDM_IRQ_COMMIT_REFUSED, "COMMIT_REFUSED after refused commands");
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
   rd_expect(16'(RDM_COMMAND), 32'h0, "COMMAND reads zero");
+  wr(16'(RDM_IRQ_ENABLE), 32'hFFFF_FFFF);
+  rd_expect(16'(RDM_IRQ_ENABLE), RDM_IRQ_ALL, "IRQ_ENABLE bits 31:5 read zero");
+  wr(16'(RDM_IRQ_ENABLE), 32'h0);
   // shadow words store every bit
   wr(ch_reg(NUM_CH - 1, RDM_SH_POST_HI), 32'hA5A5_5A5A);
   rd_expect(ch_reg(NUM_CH - 1, RDM_SH_POST_HI), 32'hA5A5_5A5A, "shadow read back");
@@ -408,6 +411,183 @@ task automatic case_counters();
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 endtask
 
+// FALSE ALARMS AT THE CLOSE
+// A false alarm counts when its CLOSE reaches the output unit, before its status word is
+// presented, so a stalled sink neither delays its count nor, by a drop, loses it.
+task automatic case_stalled_alarms();
+  logic [31:0] alarms_before;
+  logic [31:0] bursts_before;
+  logic [31:0] drops_before;
+  int unsigned drops_seen_before;
+  int unsigned skipped_before;
+  ready_percent = 100;
+  wait_drained();
+  board.flush_remaining();
+
+  // closed while the sink is stalled: counted by the time its status word waits
+  rd(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before);
+  rd(ch_reg(3, RDM_CH_BURST_COUNT), bursts_before);
+  sink_hold = 1'b1;
+  send_burst(3, 40, END_NO_POSTAMBLE);
+  while (!m_axis_tvalid) @(posedge clk);
+  check(m_axis_tuser[6] && m_axis_tuser[5:0] == 6'd3, "status word of the channel 3 burst waits");
+  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS with the sink stalled");
+  rd_expect(ch_reg(3, RDM_CH_BURST_COUNT), bursts_before, "BURST_COUNT with the sink stalled");
+  wait_cycles(500);
+  check(m_axis_tvalid && m_axis_tuser[6], "status word still waits");
+  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS later in the stall");
+  sink_hold = 1'b0;
+  wait_drained();
+  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS after the delivery");
+  rd_expect(ch_reg(3, RDM_CH_BURST_COUNT), bursts_before + 1, "BURST_COUNT after the delivery");
+
+  // a LOST burst dropped at a stalled sink: FALSE_ALARMS and DROP_COUNT, not BURST_COUNT
+  rd(ch_reg(4, RDM_CH_FALSE_ALARMS), alarms_before);
+  rd(ch_reg(4, RDM_CH_BURST_COUNT), bursts_before);
+  rd(16'(RDM_DROP_COUNT), drops_before);
+  drops_seen_before = drops_on[4];
+  skipped_before    = board.skipped_on[4];
+  sink_hold = 1'b1;
+  for (int burst = 0; burst < 3; burst++) begin
+    send_burst(4, 1264, END_NORMAL);
+  end
+  send_burst(4, 1264, END_LOST);
+  wait_items_done();
+  check(drops_on[4] == drops_seen_before + 1, $sformatf("%0d drops on channel 4, expected one",
+                                                       drops_on[4] - drops_seen_before));
+  rd_expect(ch_reg(4, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS of a dropped burst");
+  rd_expect(ch_reg(4, RDM_CH_BURST_COUNT), bursts_before, "BURST_COUNT in the stall");
+  rd_expect(16'(RDM_DROP_COUNT), drops_before + 1, "DROP_COUNT of the dropped false alarm");
+  sink_hold = 1'b0;
+  wait_drained();
+  board.flush_remaining();
+  check(board.skipped_on[4] == skipped_before + 1, "one channel 4 burst missing from the stream");
+  rd_expect(ch_reg(4, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS after the drain");
+  rd_expect(ch_reg(4, RDM_CH_BURST_COUNT), bursts_before + 3, "BURST_COUNT of the three delivered");
+  rd_expect(16'(RDM_DROP_COUNT), drops_before + 1, "DROP_COUNT after the drain");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
+// CLOSE EVENTS EVERY CYCLE
+// Each round opens a burst on every channel and then closes them all in consecutive cycles,
+// while the host reads and clears FALSE_ALARMS. Channel 2 closes only false alarms, so that
+// its low byte wraps. Each read must return the false alarms logged before its first access
+// cycle since the first cycle of the last clear. The rounds are spaced so that the sink keeps
+// up and nothing is dropped, because the scoreboard cannot tell apart the many equal short
+// bursts once some of them are missing.
+function automatic int unsigned alarms_between(int unsigned ch, int unsigned from, int unsigned stop);
+  int unsigned count = 0;
+  foreach (close_log_cycle[index]) begin
+    if (close_log_ch[index] == ch && close_log_alarm[index] && close_log_cycle[index] >= from &&
+        close_log_cycle[index] < stop) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+task automatic send_close_round(ref int unsigned alarms_sent [NUM_CH]);
+  burst_c bursts [NUM_CH];
+  item_t  item;
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    bursts[ch]       = new(ch);
+    bursts[ch].cause = (ch == 2) ? $urandom_range(1, 2) : $urandom_range(0, 3);
+    item             = blank_item(ch);
+    item.item        = OITEM_OPEN;
+    items.push_back(item);
+  end
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    if ($urandom_range(0, 1) == 0) begin
+      item      = blank_item(ch);
+      item.item = OITEM_PAY;
+      item.bits = 2'($urandom());
+      items.push_back(item);
+      bursts[ch].symbols.push_back(item.bits);
+      bursts[ch].fades.push_back(1'b0);
+      bursts[ch].misses.push_back(1'b0);
+    end
+  end
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    item       = blank_item(ch);
+    item.item  = OITEM_CLOSE;
+    item.cause = bursts[ch].cause;
+    items.push_back(item);
+    board.close(bursts[ch]);
+    alarms_sent[ch] += (bursts[ch].cause == 1 || bursts[ch].cause == 2);
+  end
+endtask
+
+task automatic case_close_every_cycle(int unsigned rounds);
+  int unsigned cleared_at [NUM_CH];
+  int unsigned alarms_sent [NUM_CH];
+  logic [31:0] bursts_before [NUM_CH];
+  int unsigned delivered_before [NUM_CH];
+  logic [31:0] drops_before;
+  int unsigned drops_seen_before;
+  bit          running = 1'b1;
+  logic [31:0] data;
+  wait_drained();
+  board.flush_remaining();
+  close_log_cycle.delete();
+  close_log_ch.delete();
+  close_log_alarm.delete();
+  close_run_max = 0;
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    wr(ch_reg(ch, RDM_CH_FALSE_ALARMS), 32'h0);
+    cleared_at[ch]  = apb_first_cycle;
+    alarms_sent[ch] = 0;
+    rd(ch_reg(ch, RDM_CH_BURST_COUNT), bursts_before[ch]);
+    delivered_before[ch] = board.delivered_on[ch];
+  end
+  rd(16'(RDM_DROP_COUNT), drops_before);
+  drops_seen_before = drops_seen;
+  ready_percent     = 100;
+  fork
+    begin
+      for (int unsigned round = 0; round < rounds; round++) begin
+        send_close_round(alarms_sent);
+        wait_items_done();
+        wait_cycles(32);
+      end
+      running = 1'b0;
+    end
+    begin
+      while (running) begin
+        int unsigned ch = $urandom_range(0, NUM_CH - 1);
+        if ($urandom_range(0, 9) == 0 && ch != 2) begin
+          wr(ch_reg(ch, RDM_CH_FALSE_ALARMS), 32'h0);
+          cleared_at[ch] = apb_first_cycle;
+        end else begin
+          rd(ch_reg(ch, RDM_CH_FALSE_ALARMS), data);
+          check(data == alarms_between(ch, cleared_at[ch], apb_first_cycle),
+                $sformatf("channel %0d FALSE_ALARMS %0d under closes every cycle, expected %0d", ch, data,
+                          alarms_between(ch, cleared_at[ch], apb_first_cycle)));
+        end
+      end
+    end
+  join
+  wait_drained();
+  board.flush_remaining();
+  check(drops_seen == drops_seen_before, $sformatf("%0d bursts dropped in the close rounds", drops_seen - drops_seen_before));
+  check(close_log_cycle.size() == rounds * NUM_CH,
+        $sformatf("%0d close events for %0d bursts", close_log_cycle.size(), rounds * NUM_CH));
+  check(close_run_max >= NUM_CH, $sformatf("longest run of close events %0d cycles", close_run_max));
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    check(alarms_between(ch, 0, cycle) == alarms_sent[ch],
+          $sformatf("channel %0d: %0d false alarm closes reported, %0d sent", ch, alarms_between(ch, 0, cycle),
+                    alarms_sent[ch]));
+    rd_expect(ch_reg(ch, RDM_CH_FALSE_ALARMS), alarms_between(ch, cleared_at[ch], cycle), "FALSE_ALARMS after the run");
+    rd_expect(ch_reg(ch, RDM_CH_BURST_COUNT), bursts_before[ch] + board.delivered_on[ch] - delivered_before[ch],
+              "BURST_COUNT after the run");
+  end
+  rd_expect(ch_reg(2, RDM_CH_FALSE_ALARMS), alarms_sent[2], "channel 2 FALSE_ALARMS, never cleared");
+  check(alarms_sent[2] > 256, "channel 2 low byte wrapped");
+  rd_expect(16'(RDM_DROP_COUNT), drops_before + drops_seen - drops_seen_before, "DROP_COUNT after the run");
+  rd(16'(RDM_IRQ_STATUS), data);
+  check((data & RDM_IRQ_INTERNAL_OVERFLOW) == 0, "INTERNAL_OVERFLOW after closes every cycle");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
 // COUNTER EVENTS EVERY CYCLE
 // Fade onsets and overruns arrive in every cycle while the host reads and clears. Each expected
 // value counts the events before the first access cycle, from the first cycle of the last clear.
@@ -604,7 +784,9 @@ initial begin
   case_live_sink(40, 100);
   case_stall();
   case_counters();
+  case_stalled_alarms();
   case_events_every_cycle(3000);
+  case_close_every_cycle(300);
   case_irq();
   case_reset_in_traffic();
   check(apb_max_wait < 256, $sformatf("longest APB wait %0d cycles", apb_max_wait));

@@ -71,8 +71,12 @@ package tb_ctrl_out_sb_pkg;
       end
     endfunction
 
+    // FALSE_ALARMS counts a burst at its close, whether it is delivered or dropped later.
     function void close(burst_c burst);
       closed.push_back(burst);
+      if (burst.cause == 1 || burst.cause == 2) begin
+        false_alarms_on[burst.ch]++;
+      end
     endfunction
 
     // Bursts ahead of the delivered one in close order must have been dropped whole.
@@ -97,8 +101,12 @@ package tb_ctrl_out_sb_pkg;
         end
       end
       if (found < 0) begin
-        $error("scoreboard: channel %0d burst of %0d words (status %h) matches no closed burst", ch,
-               words.size(), words[0]);
+        int unsigned waiting = 0;
+        foreach (closed[index]) begin
+          waiting += (closed[index].ch == ch);
+        end
+        $error("scoreboard: channel %0d burst of %0d words (status %h) matches none of its %0d closed bursts (flag due %0d)",
+               ch, words.size(), words[0], waiting, flag_due[ch]);
         errors++;
         return;
       end
@@ -109,10 +117,7 @@ package tb_ctrl_out_sb_pkg;
         burst_c burst = closed.pop_front();
         flag_due[ch] = 1'b0;
         delivered++;
-        delivered_on[ch]++;
-        if (burst.cause == 1 || burst.cause == 2) begin
-          false_alarms_on[ch]++;
-        end
+        delivered_on[burst.ch]++;
       end
     endfunction
 
