@@ -48,6 +48,19 @@ store, coefficients, contexts, pool) are not reset. Nothing depends on them
 until the host writes them, and every channel context is cleared by the APPLY
 marker that enables it.
 
+Input spacing
+-------------
+
+A sample is presented in each cycle in which ``s_axis_tvalid`` is high and
+the block is out of reset. At a spacing of at least S_min cycles (the
+specification, Input overrun) every sample is accepted and no internal queue
+overflows. Below S_min, how many samples are lost to input overrun is not
+specified, but every sample presented is either accepted or lost, so
+SAMPLE_COUNT plus OVERRUN_COUNT, modulo 2^32, equals the samples presented
+since reset while OVERRUN_COUNT is not cleared. Below S_min, INTERNAL_OVERFLOW
+can also set, because a unit's queue can overflow or a park report can come
+late, and the bursts of every channel are then not specified.
+
 APB errors
 ----------
 
@@ -89,6 +102,8 @@ offset   name              access  reset         fields
 =======  ================  ======  ============  ==========================================
 
 RC registers are read-only counters that a write of any value clears.
+Bits 31:5 of IRQ_STATUS and IRQ_ENABLE are ignored on writes and read as
+zero. A read of COMMAND returns zero and completes without error.
 
 ``irq`` is high while (IRQ_STATUS & IRQ_ENABLE) is not zero. APPLY_DONE sets
 when any channel's marker retires, COMMIT_REFUSED when a COMMAND is refused,
@@ -144,17 +159,55 @@ offset   name             access  fields
 0x4C     PARK_STAMP       RO      [15:0] n_p of the last park report taken (reset 0)
 0x50     QUOTA            RO      [9:0] active quota in pages, [25:16] pages held
 0x54     BURST_COUNT      RC      bursts delivered
-0x58     FALSE_ALARMS     RC      bursts delivered with end cause NO_POSTAMBLE or LOST
+0x58     FALSE_ALARMS     RC      bursts closed with end cause NO_POSTAMBLE or LOST
 0x5C     FADE_ONSETS      RC      falls of present inside a burst
 =======  ===============  ======  =====================================================
 
 Offsets 0x30 to 0x3C and 0x60 to 0x7C are reserved and unmapped.
 
-BURST_COUNT and FALSE_ALARMS count a burst when the sink takes its last word,
-so a burst that is dropped, or still waits in the pool, is not counted there.
-DROP_COUNT counts every dropped burst. FADE_ONSETS counts every fade onset
-event of the framer (the specification, Burst framer, States), whether the
-burst is later delivered or not.
+Counters
+~~~~~~~~
+
+Each counter counts one event, in the cycle the event reaches control. A read
+returns every event that reached control before the first cycle of its access
+phase, and none after. Where the event is seen at the ports, the table gives
+the first cycle in which an access phase can start and include it, so no
+count lags its event there by more than two cycles.
+
+=============  ==============================================  ==========================================
+counter        event                                           first access phase that includes it
+=============  ==============================================  ==========================================
+SAMPLE_COUNT   a sample is accepted                            two cycles after the sample is presented
+OVERRUN_COUNT  a sample is lost to input overrun               two cycles after the sample is presented
+BURST_COUNT    the sink takes the last word of a burst         two cycles after that transfer
+FALSE_ALARMS   the CLOSE of a burst with end cause             the first cycle in which the burst's
+               NO_POSTAMBLE or LOST reaches the output unit    status word is valid on ``m_axis``
+DROP_COUNT     the output unit drops a burst                   the first cycle in which the drop shows
+                                                               in IRQ_STATUS.BURST_DROPPED (and in
+                                                               ``irq``, if enabled)
+FADE_ONSETS    a fade onset of the framer inside a burst       not seen at the ports
+=============  ==============================================  ==========================================
+
+FALSE_ALARMS measures the receiver and does not depend on the sink. It
+counts a burst at its close whether the burst is then delivered, still waits
+in the pool or is dropped. The CLOSE of a dropped burst still reaches the
+output unit, in a cycle the ports do not show, but always before the status
+word of the channel's next burst is valid. FADE_ONSETS counts every fade onset
+event of the framer (the specification, Burst framer, States), whatever then
+happens to the burst. A dropped burst adds:
+
+=============  =========================================================
+counter        what a dropped burst adds
+=============  =========================================================
+BURST_COUNT    nothing
+DROP_COUNT     one, when it is dropped
+FALSE_ALARMS   one at its close, if its end cause is NO_POSTAMBLE or LOST
+FADE_ONSETS    its fade onsets, as they happen
+=============  =========================================================
+
+A burst cut by a flush ends as TRUNCATED and is not a false alarm. Counts are
+kept across applies, disables and flushes. Only reset and a host clear set
+them to zero.
 
 Counter access rules. A read returns the count before an increment in the
 same cycle. A clear that meets an increment leaves the count at 1, so no

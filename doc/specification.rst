@@ -651,6 +651,13 @@ page holds the status word, which is written at CLOSE.
   next queued status word carries the dropped flag. The flag survives applies.
 * Queued bursts leave in close order, each whole and never interleaved with
   another. Pages return to the free list as they drain.
+* An output queue of 8 words sits in front of the sink, counting the words
+  of the pool read in flight. The drain reads words into it while it has
+  room, and a page returns to the free list, and leaves the channel's held
+  count, when its last word has been read. A stalled sink therefore still
+  frees pages until the queue is full. The pages that the words beyond those
+  8 hold stay charged to their channels, and decide which later bursts are
+  dropped.
 * An APPLY marker is retired and reported to control. It clears the channel's
   packing state and keeps its dropped flag.
 

@@ -186,8 +186,9 @@ Settled here
   took its report during the access is refused at completion.
 * A shadow set locks its bank from its first SH_CTRL write after reset,
   whether or not it enables the channel.
-* FALSE_ALARMS counts delivered bursts. A dropped burst is counted only in
-  DROP_COUNT.
+* FALSE_ALARMS counts the close event of the output unit, so a false alarm
+  is counted when it closes, whether it is later delivered or dropped.
+  BURST_COUNT counts the delivery event and DROP_COUNT the drop event.
 * A marker or a retirement that the handshake does not expect sets
   INTERNAL_OVERFLOW, as does a counter carry that finds the previous one of
   its channel still waiting.

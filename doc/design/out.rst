@@ -47,7 +47,7 @@ link RAM           512 × 9, 128 × 7      next page of a chain
 channel context    48 × 80, 8 × 76       packing word, bit count, pages
 burst queue        512 × 34, 128 × 32    channel, first page, status fields
 free page cache    52 × 9, 12 × 7        pages ready to allocate
-output queue       8 × 48                words for the stream
+output queue       8 × 46                words for the stream
 =================  ====================  ===================================
 
 The pool has one port. Writes from the input pipeline take it first and the
@@ -84,6 +84,25 @@ read together hold fewer than eight words, so the queue never overflows and
 ``m_axis_tvalid`` once high holds with stable data until TREADY.
 ``ctl.deliver_valid`` pulses the cycle after the last word of a burst is
 taken.
+
+Events to control
+-----------------
+
+Every event is registered once before it leaves for control, and each can
+come in every cycle.
+
+==================  ===========================================================
+event               pulses the cycle after
+==================  ===========================================================
+``retire_valid``    an APPLY marker is taken from the decoder
+``drop_valid``      an OPEN, PAY or CLOSE drops the burst
+``close_valid``     a CLOSE is taken, with its channel and end cause
+``deliver_valid``   the sink takes the last word of a burst
+==================  ===========================================================
+
+The close event is sent for every CLOSE, including that of a burst already
+dropped, which is otherwise ignored. Control counts FALSE_ALARMS from it, so
+the count does not depend on the sink.
 
 Latency
 -------
