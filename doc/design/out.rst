@@ -39,16 +39,16 @@ specification.
 Pool and free list
 ------------------
 
-=================  ====================  ===================================
-store              size (large, small)   contents
-=================  ====================  ===================================
+=================  ======================  ===================================
+store              size (large, small)     contents
+=================  ======================  ===================================
 page pool          8,192 × 36, 2,048 × 36  payload word, fade, quality
-link RAM           512 × 9, 128 × 7      next page of a chain
-channel context    48 × 80, 8 × 76       packing word, bit count, pages
-burst queue        512 × 34, 128 × 32    channel, first page, status fields
-free page cache    52 × 9, 12 × 7        pages ready to allocate
-output queue       8 × 46                words for the stream
-=================  ====================  ===================================
+link RAM           512 × 9, 128 × 7        next page of a chain
+channel context    48 × 80, 8 × 76         packing word, bit count, pages
+burst queue        512 × 34, 128 × 32      channel, first page, status fields
+free page cache    52 × 9, 12 × 7          pages ready to allocate
+output queue       8 × 46                  words for the stream
+=================  ======================  ===================================
 
 The pool has one port. Writes from the input pipeline take it first and the
 drain reads in the other cycles. The link RAM has one write and one read port
