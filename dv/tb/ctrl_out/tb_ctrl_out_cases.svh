@@ -441,6 +441,19 @@ task automatic case_stalled_alarms();
   rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS after the delivery");
   rd_expect(ch_reg(3, RDM_CH_BURST_COUNT), bursts_before + 1, "BURST_COUNT after the delivery");
 
+  // counts are kept across a flush, a disable and the enable after it
+  commit_expect(3, 1'b1, 1'b1);
+  wait_state(3, RDM_APPLY_IDLE);
+  write_set(3, 1'b0, RDM_RATE_4800, 1, 15);
+  commit_expect(3, 1'b1, 1'b1);
+  wait_state(3, RDM_APPLY_IDLE);
+  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS of a disabled channel");
+  rd_expect(ch_reg(3, RDM_CH_BURST_COUNT), bursts_before + 1, "BURST_COUNT of a disabled channel");
+  write_set(3, 1'b1, RDM_RATE_4800, 1, 15);
+  apply_and_wait(3);
+  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS after the enable");
+  rd_expect(ch_reg(3, RDM_CH_BURST_COUNT), bursts_before + 1, "BURST_COUNT after the enable");
+
   // a LOST burst dropped at a stalled sink: FALSE_ALARMS and DROP_COUNT, not BURST_COUNT
   rd(ch_reg(4, RDM_CH_FALSE_ALARMS), alarms_before);
   rd(ch_reg(4, RDM_CH_BURST_COUNT), bursts_before);
