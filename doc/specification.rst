@@ -34,14 +34,14 @@ under doc/design/.
 Builds
 ------
 
-==============================  ==========  =========
-parameter                       large       small
-==============================  ==========  =========
-channel contexts (``NUM_CH``)   48          8
-rate budget (``RATE_BUDGET``)   96 units    16 units
-output pool (``POOL_WORDS``)    8,192 words 2,048 words
-pool pages of 16 words          512         128
-==============================  ==========  =========
+==============================  ===========  =========
+parameter                       large        small
+==============================  ===========  =========
+channel contexts (``NUM_CH``)   48           8
+rate budget (``RATE_BUDGET``)   96 units     16 units
+output pool (``POOL_WORDS``)    8,192 words  2,048 words
+pool pages of 16 words          512          128
+==============================  ===========  =========
 
 =============  ==========  ===============  ==================  ======================
 symbol rate    rate units  FIR decimation   input samples/sym   input samples per 4-sps
@@ -321,7 +321,7 @@ computes tau = pos mod 32 and::
    COS[t] = round(4096·cos(2π·t/32)),  SIN[t] = round(4096·sin(2π·t/32))
 
 E is Im(W·exp(+j2π·tau/32)). The vote v is +1 when E < 0 and −1 when E > 0,
-and 0 when E = 0 or when |Re W| + |Im W| < (P >> 3). The second rule stops the
+and 0 when E = 0 or when \|Re W\| + \|Im W\| < (P >> 3). The second rule stops the
 loop from walking on an unmodulated carrier, whose timing wave holds only
 noise.
 
@@ -374,7 +374,7 @@ For symbol j with points x− and x+, ``present``, level exponent e and mode:
    on the channel's previous symbol). After a restart the previous symbol's
    ``present`` is low and its mode is acquisition.
 3. Angle phi = arg Z by a CORDIC in vectoring mode, as 16 bits of a turn.
-   With Z = 0, phi = 0. Otherwise let m = max(|Re Z|, |Im Z|), let
+   With Z = 0, phi = 0. Otherwise let m = max(\|Re Z\|, \|Im Z\|), let
    sh = max(0, bitlen(m) − 17), and take (x, y) = (Re Z >>> sh, Im Z >>> sh).
    If x < 0, negate both and start the angle accumulator a at 2^21, else at 0.
    With X = 4·x and Y = 4·y, for i = 0 to 15: if Y < 0 then
@@ -402,14 +402,14 @@ For symbol j with points x− and x+, ``present``, level exponent e and mode:
    the correlation metric of the decoder needs.
 8. Residual Doppler removal: d2 = R(d1·P2, 14) (complex product, 13 bits
    signed a rail).
-9. Soft output: with m = max(|Re d2|, |Im d2|) and k = max(bitlen(m) − 6, 0),
+9. Soft output: with m = max(\|Re d2\|, \|Im d2\|) and k = max(bitlen(m) − 6, 0),
    the soft symbol is sym(R(d2, k), 63) per rail, 7 bits signed, with
    ``present``. The shift k (0 to 6) scales both rails alike, so a strong
    symbol keeps its angle. A clamp of each rail alone would pull it towards
    a diagonal, across a decision boundary.
 
-The phase phi = π·f_d·T is unambiguous for |f_d| < Rs and the requirement is
-|f_d| <= Rs/8.
+The phase phi = π·f_d·T is unambiguous for \|f_d\| < Rs and the requirement is
+\|f_d\| <= Rs/8.
 
 Burst framer (FRM)
 ------------------
@@ -430,7 +430,7 @@ symbol k::
 
 The pattern is detected when C > 0, 16·C >= THR·A and A >= 8·L, where THR (0
 to 16) is the channel's threshold in sixteenths. A nominal symbol has
-|I| + |Q| between 18 and 50, so the floor on A only rejects windows that are
+\|I\| + \|Q\| between 18 and 50, so the floor on A only rejects windows that are
 nearly empty, such as the zeros after a restart or digital silence. Symbols before the restart count as
 zero. Sync detection also needs the symbol's ``present`` and at least L_sync
 symbols consumed since the restart, so a window that is mostly the zeros of a

@@ -81,25 +81,25 @@ model with random TREADY and a random start state. Every run enables its
 channels right after reset and ends with register reads. A draw that the
 model does not decode as intended is drawn again, at most four times.
 
-===================  ======  ========  ==============================================  ============
-scenario             builds  target    checks                                          review rows
-===================  ======  ========  ==============================================  ============
-single_*             both    test      one channel per rate, commits between bursts,   R2 R4 R5 R12
+===================  ======  ========  ===============================================  ============
+scenario             builds  target    checks                                           review rows
+===================  ======  ========  ===============================================  ============
+single_*             both    test      one channel per rate, commits between bursts,    R2 R4 R5 R12
                                        R·C 16 with L_post 12 and W 4, 4 x 9 with
                                        L_post 32 and W 4, 16 x 16, 16 x 1, 1 x 16, W 0
-live_change          both    test      live frequency and rate changes, disable,       R4 R5
+live_change          both    test      live frequency and rate changes, disable,        R4 R5
                                        commits on a disabled channel, late enable
-flush_end            both    test      flushes after blocks and during decoding,       corners
+flush_end            both    test      flushes after blocks and during decoding,        corners
                                        flush in WAIT_IDLE, NO_POSTAMBLE, LOST, fade
-isolation_*          both    test      same samples with and without random host       R6 R11 S2
+isolation_*          both    test      same samples with and without random host        R6 R11 S2
                                        activity, commit inside a sync word
-full_small           both    test      16 units on 8 channels restarted together,      R3 R8 S5
+full_small           both    test      16 units on 8 channels restarted together,       R3 R8 S5
                                        one channel 20 dB down, stalls without drops
-shapes_long          both    top-long  16 x 16 at every rate, 32-symbol patterns       R2
-full_large           large   top-long  48 channels at 4,800 sym/s restarted together   R3 R8
-mixed_large          large   top-long  40 channels of mixed rates, stalls              R3 R8 S5
-isolation_large_*    large   top-long  the isolation runs, 4 watched of 26 channels    R6
-===================  ======  ========  ==============================================  ============
+shapes_long          both    top-long  16 x 16 at every rate, 32-symbol patterns        R2
+full_large           large   top-long  48 channels at 4,800 sym/s restarted together    R3 R8
+mixed_large          large   top-long  40 channels of mixed rates, stalls               R3 R8 S5
+isolation_large_*    large   top-long  the isolation runs, 4 watched of 26 channels     R6
+===================  ======  ========  ===============================================  ============
 
 The model's own cases (``top_single``, ``top_rates``, ``top_reconfig``,
 ``top_fade``) run in both builds in ``make test``.
@@ -111,29 +111,29 @@ The cases in dv/top/reconfig.py run in both builds in ``make test``. After
 every apply they read RESTART_STAMP, COMMIT_STAMP, PARK_STAMP and STATE
 against the model.
 
-=========================  ==========================================================  ==========
-case                       checks                                                      rows
-=========================  ==========================================================  ==========
-reset_traffic              two resets in mid-traffic, one cutting a packet, a commit    corners
+=========================  ===========================================================  ==========
+case                       checks                                                       rows
+=========================  ===========================================================  ==========
+reset_traffic              two resets in mid-traffic, one cutting a packet, a commit     corners
                            waiting at the second, accesses in the first cycle after
                            reset; a second seed of the random start state
-commit_flush               park and injection at n_p + 128, flush ending a burst        R6
+commit_flush               park and injection at n_p + 128, flush ending a burst         R6
                            TRUNCATED, flush replacing a waiting commit, commands on a
                            disabled channel, refused writes while an apply is open
-flush_at_park              FLUSH at n_p − 1, n_p and n_p + 1                            R6
-refused_flush_at_park      refused commands back to back across the park report         R6
-flush_all                  every channel flushed before one sample                      R4
-commit_edges               commits at a burst's open and close stamps ±1, stamp wrap    S2
-flush_traceback            flush 0, 3 and 8 samples after a 16 x 16 block               corners
-admission                  exactly at the rate budget and pool, one unit or page over,  R2 R8
+flush_at_park              FLUSH at n_p − 1, n_p and n_p + 1                             R6
+refused_flush_at_park      refused commands back to back across the park report          R6
+flush_all                  every channel flushed before one sample                       R4
+commit_edges               commits at a burst's open and close stamps ±1, stamp wrap     S2
+flush_traceback            flush 0, 3 and 8 samples after a 16 x 16 block                corners
+admission                  exactly at the rate budget and pool, one unit or page over,   R2 R8
                            every consistency rule, refusals change nothing
-coef_banks                 locked-bank writes refused, a free bank used after an apply  R11
-stalled_sink               whole drops, flag across an apply, DROP_COUNT, no overrun    R7 R13
-stalled_flush              flush and quota shrink behind a stalled sink                 R7 S1
-ready_full                 always-ready sink, every channel at its maximum burst        R8
-isolation_near_*           host activity inside every watched sync word, retunes,       R6 S2
+coef_banks                 locked-bank writes refused, a free bank used after an apply   R11
+stalled_sink               whole drops, flag across an apply, DROP_COUNT, no overrun     R7 R13
+stalled_flush              flush and quota shrink behind a stalled sink                  R7 S1
+ready_full                 always-ready sink, every channel at its maximum burst         R8
+isolation_near_*           host activity inside every watched sync word, retunes,        R6 S2
                            coefficient writes; watched channels bit-identical
-=========================  ==========================================================  ==========
+=========================  ===========================================================  ==========
 
 ``make top-reconfig-long`` runs ready_full on 48 channels.
 
@@ -163,7 +163,7 @@ review_doppler_*         ±Rs/8 at every rate                                   
 Cover points
 ------------
 
-The cover points are cover properties in the cover modules rtl/*/rdm_*_cov.sv,
+The cover points are cover properties in the cover modules rtl/\*/rdm_*_cov.sv,
 bound into the units. ``make coverage`` fails when one is not hit, unless it
 is listed in dv/known_issues.txt.
 

@@ -121,13 +121,13 @@ each starts a job. That batch costs 34·NUM_CH cycles, and while it runs a new
 batch of NUM_CH entries arrives every 8 samples at a spacing of at least
 NUM_CH + 16 cycles. Each queue also holds three prefetched entries.
 
-=========  =====  ==============  ======  ===============================
-build      N      bound (entries)  depth   measured peak
-=========  =====  ==============  ======  ===============================
-large      48     240             256     144 (48 channels at 2,400 sym/s,
-                                          S = 64)
-small      8      24              32      not run
-=========  =====  ==============  ======  ===============================
+=========  =====  ===============  ======  ===============================
+build      N      bound (entries)   depth   measured peak
+=========  =====  ===============  ======  ===============================
+large      48     240              256     144 (48 channels at 2,400 sym/s,
+                                           S = 64)
+small      8      24               32      not run
+=========  =====  ===============  ======  ===============================
 
 The bound assumes that PWR takes each item within a few cycles. A stall of PWR
 holds the FIR, and the 16 spare entries of the large build cover about 170

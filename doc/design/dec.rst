@@ -120,13 +120,13 @@ when it stalls the sink on purpose).
 Queues
 ------
 
-=============  ======================  =========================================
-queue          depth                   reason
-=============  ======================  =========================================
-job queue      256 (large), 32 (small) worst case below, plus 4 head entries
-trace queue    8                       backpressure only, the block reader waits
-reversal       2 segments              the engine waits for a free half
-=============  ======================  =========================================
+=============  =======================  =========================================
+queue          depth                    reason
+=============  =======================  =========================================
+job queue      256 (large), 32 (small)  worst case below, plus 4 head entries
+trace queue    8                        backpressure only, the block reader waits
+reversal       2 segments               the engine waits for a free half
+=============  =======================  =========================================
 
 The worst case for the job queue is every channel completing a block in the
 same symbol period. We bound it as follows:
@@ -141,12 +141,12 @@ same symbol period. We bound it as follows:
   the units in use. Because S_min ≥ 100·U/RATE_BUDGET and
   RATE_BUDGET = 2·NUM_CH, this is at most 0.047·NUM_CH² + NUM_CH.
 
-==============  ======  ========  ==========  =====
-build           burst   drain     flush pairs depth
-==============  ======  ========  ==========  =====
-large (48)      48      108       48          256
-small (8)       8       4         8           32
-==============  ======  ========  ==========  =====
+==============  ======  ========  ===========  =====
+build           burst   drain     flush pairs  depth
+==============  ======  ========  ===========  =====
+large (48)      48      108       48           256
+small (8)       8       4         8            32
+==============  ======  ========  ===========  =====
 
 The depth is computed from NUM_CH in rdm_dec. A pushed job is registered
 before its RAM write, which keeps the input handshake off the write decoders. The ``overflow`` output pulses

@@ -50,7 +50,7 @@ The phase detector never forms the products. Its rows are shifted copies of
 Im(W) and Re(W), one for each signed digit of COS and SIN, together with one
 row that holds the +1 of every negated copy. S5 reduces the 13 rows to two
 with carry-save adders. The vote gate is reduced in the same stage to a pair
-whose sum is |Re W| + |Im W| − (P >> VOTE_SHIFT) − 1. S6 adds the low halves
+whose sum is \|Re W\| + \|Im W\| − (P >> VOTE_SHIFT) − 1. S6 adds the low halves
 (24 bits of E, 17 of the gate) and registers the carry, and S7 adds the high
 halves. E is negative when its high half is, and zero when both halves are.
 The gate is closed when the gate sum is −2 or less.
