@@ -20,7 +20,7 @@ MACRO_F      := dv/macros/macros.f
 MACRO_MODELS := $(wildcard dv/macros/*.sv dv/macros/*.v)
 TOP_F        := $(wildcard rtl/top/rdm_top.f)
 unit_f        = $(firstword $(wildcard rtl/$(1)/rdm_$(1).f) $(wildcard rtl/$(1)/*.f))
-SOURCES      := $(shell find rtl dv/macros dv/tb -name '*.sv' -o -name '*.v' -o -name '*.f' -o -name '*.vlt')
+SOURCES      := $(shell find rtl dv/macros dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' -o -name '*.vlt')
 
 # Shipped builds: contexts, rate budget in 2,400 sym/s units, output pool words
 BUILDS       := large small
