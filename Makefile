@@ -100,6 +100,8 @@ timeout   = $(or $(call cfg,$(1),timeout),300)
 VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                       --x-assign unique --x-initial unique -O2 $(VERILATOR_COVERAGE)
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
+# The benches draw their stimulus from +seed= (the decoder bench from +SEED=).
+BENCH_SEED_FLAGS    = +seed=$(1) +SEED=$(1)
 
 define build_rules
 $(BUILD)/test/$(1)/verilator.stamp: $(SOURCES)
@@ -113,10 +115,10 @@ $(foreach t,$(TESTS),$(eval $(call build_rules,$(t))))
 define test_rules
 $(RESULTS)/test/$(1)/verilator.$(2).result: $(BUILD)/test/$(1)/verilator.stamp FORCE
 	@$(CHECK) $$@ test/$(1)/verilator/$(2) $(call timeout,$(1)) "TEST PASSED" -- sh -c \
-	  'grep -qx ok $$< && exec $(BUILD)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(2)) $(call cfg,$(1),plusargs)'
+	  'grep -qx ok $$< && exec $(BUILD)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(2)) $(call BENCH_SEED_FLAGS,$(2)) $(call cfg,$(1),plusargs)'
 $(RESULTS)/test/$(1)/sim.$(2).result: FORCE
 	@$(CHECK) $$@ test/$(1)/sim/$(2) $(call timeout,$(1)) "TEST PASSED" -- \
-	  $(call sim_run,dv/tb/$(1)/files.f,tb_$(1),$(2),$(or $(call cfg,$(1),dut),rdm_$(1)),$(call cfg,$(1),plusargs))
+	  $(call sim_run,dv/tb/$(1)/files.f,tb_$(1),$(2),$(or $(call cfg,$(1),dut),rdm_$(1)),$(call BENCH_SEED_FLAGS,$(2)) $(call cfg,$(1),plusargs))
 endef
 $(foreach t,$(TESTS),$(foreach s,$(call seeds,$(t)),$(eval $(call test_rules,$(t),$(s)))))
 
