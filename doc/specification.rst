@@ -563,9 +563,9 @@ of a symbol stamped with it. Every unit design note bounds its own share of
 that latency at the minimum spacing, and the shares run in parallel where the
 units overlap. The longest chain is the aligned case, where every channel's
 symbol reaches the detector in one sweep. The channelizer's FIR then needs up
-to 1,679 cycles for 48 outputs and the detector sets the pace at about 94
-cycles a symbol, so the last report comes about 4,700 cycles after its
-sample. At S_min = 64 (48 channels at 2,400 sym/s) that is about 74 samples,
+to 1,679 cycles for 48 outputs and the detector sets the pace at about 97
+cycles a symbol, so the last report comes about 4,850 cycles after its
+sample. At S_min = 64 (48 channels at 2,400 sym/s) that is about 76 samples,
 inside the 128 of D_APPLY.
 
 A park report reaches control within D_APPLY samples of n_p, but
