@@ -38,8 +38,12 @@ foreach lef $::env(SYNTH_MACRO_LEFS) {
 
 # DESIGN
 set files {}
-foreach list $::env(SYNTH_FILE_LISTS) {
-  lappend files {*}[read_file_list $list]
+foreach source $::env(SYNTH_FILE_LISTS) {
+  if {[file extension $source] eq ".f"} {
+    lappend files {*}[read_file_list $source]
+  } else {
+    lappend files $source
+  }
 }
 set params {}
 foreach param $::env(SYNTH_PARAMS) {
@@ -49,7 +53,8 @@ read_rtl -top $top {*}$params {*}$files
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
-synthesize -effort medium
+# The stages folder guides the equivalence checker from the RTL to this netlist.
+synthesize -effort medium -stages $out/stages
 write_netlist $out/$top.v
 
 # REPORTS

@@ -22,3 +22,15 @@ synth_run = SYNTH_TOP='$(1)' SYNTH_PARAMS='$(2)' SYNTH_FILE_LISTS='$(3)' SYNTH_S
             SYNTH_MACRO_LIBS='$(SRAM_SLOW_LIBS)' SYNTH_TECH_LEF='$(TECH_LEF)' \
             SYNTH_STDCELL_LEF='$(STDCELL_LEF)' SYNTH_MACRO_LEFS='$(SRAM_LEFS)' \
             gatesyn tools/synth.tcl
+
+# LAYOUT
+# The router and placer run under OpenROAD-flow-scripts, which takes this binary as OPENROAD_EXE.
+PNR_EXE     = $(shell command -v laypnr)
+PNR_VERSION = laypnr -version
+
+# EQUIVALENCE
+# $(1) top, $(2) parameters, $(3) sources, $(4) reference out
+eq_ref_run = gatesyn ref --top $(1) $(addprefix -G,$(2)) -o $(4) --findings $(4).findings $(3)
+# $(1) job file; the job must lie in the folder that it runs in and its inputs one folder below
+eq_run     = eqcheck --config $(1)
+EQ_VERSION = eqcheck --version
