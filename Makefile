@@ -159,6 +159,8 @@ synth:
 	@grep -m1 ' cells$$' $(SYNTH_DIR)/cells.rpt
 	@awk '/^worst slack/ { if ($$3 < 0) { print "synth: setup slack is negative"; exit 1 } }' $(SYNTH_DIR)/slack.rpt
 
+include syn/pnr.mk
+
 # MUTANTS
 MUTANT_IDS    := $(shell awk -F'\t' '!/^#/ && NF >= 7 && $$1 != "id" { print $$1 }' dv/mutants/mutants.tsv)
 MUTANT_UNITS  := $(shell sed 's/#.*//' dv/mutants/units_ci.txt)

@@ -12,3 +12,4 @@ SRAM_MACROS     = $(basename $(notdir $(wildcard dv/macros/RM_IHPSG13_*.v)))
 SRAM_SLOW_LIBS  = $(foreach m,$(SRAM_MACROS),$(PDK_DIR)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib)
 SRAM_FAST_LIBS  = $(foreach m,$(SRAM_MACROS),$(PDK_DIR)/sg13g2_sram/lib/$(m)_fast_1p32V_m55C.lib)
 SRAM_LEFS       = $(foreach m,$(SRAM_MACROS),$(PDK_DIR)/sg13g2_sram/lef/$(m).lef)
+STDCELL_VERILOG = $(PDK_DIR)/sg13g2_stdcell/verilog/sg13g2_udp.v $(PDK_DIR)/sg13g2_stdcell/verilog/sg13g2_stdcell.v

@@ -16,3 +16,9 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_output_delay -clock clk -max 6.50 [all_outputs]
 set_output_delay -clock clk -min -0.30 [all_outputs]
 set_load 0.010 [all_outputs]
+
+# RESET
+# Until placement the reset is one unbuffered net to every register, so it is taken out of timing
+# here and only the data pins are timed. The layout times it again from the clock tree on
+# (reset_timing.tcl).
+set_false_path -from [get_ports rst_n]

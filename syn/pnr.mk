@@ -1,0 +1,105 @@
+# LAYOUT, EQUIVALENCE AND GATE-LEVEL SIGN-OFF
+# The large build is over 40,000 cells, so it is laid out unit by unit, each behind a wrapper in
+# syn/wrap/ with flat ports. Units that are still over 40,000 cells alone are laid out at the small
+# build.
+
+PNR_UNITS  ?= ddet dec frm tim pwr out chan ctrl
+PNR_DIR    := $(BUILD)/pnr
+PNR_CORES  ?= 2
+PNR_TARGET ?= finish
+pnr_flow_results = ./results/ihp-sg13g2/rdm_$(1)/base
+SIGNOFF_SDC := syn/rdm_top.sdc
+
+pnr_params_chan := $(filter NUM_CH=%,$(PARAMS_small))
+pnr_params_ctrl := $(PARAMS_small)
+pnr_params_out  := $(filter NUM_CH=% POOL_WORDS=%,$(PARAMS_large))
+pnr_params       = $(or $(pnr_params_$(1)),$(filter NUM_CH=%,$(PARAMS_large)))
+pnr_sources      = $(COMMON_F) $(call unit_f,$(1)) syn/wrap/rdm_$(1)_wrap.sv
+pnr_results      = $(PNR_DIR)/$(1)/flow/$(call pnr_flow_results,$(1))
+pnr_reports      = $(PNR_DIR)/$(1)/flow/reports/ihp-sg13g2/rdm_$(1)/base
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
+
+# A unit whose layout stops is reported by the checks, which find its figures missing.
+pnr:
+	@$(MAKE) --no-print-directory -k pnr-layout || true
+	@$(MAKE) --no-print-directory -k pnr-check pnr-eq
+
+define pnr_rules
+# Synthesis of the unit
+$(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v: $(SOURCES) $(SIGNOFF_SDC) tools/synth.tcl
+	@mkdir -p $$(@D)
+	@$(call synth_run,rdm_$(1)_wrap,$(call pnr_params,$(1)),$(call pnr_sources,$(1)),$(SIGNOFF_SDC),$$(@D)) \
+	  > $$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
+
+# Layout from the synthesized netlist. The flow is given the netlist as its synthesis result, and
+# -o keeps it from running its own synthesis again.
+$(PNR_DIR)/$(1)/layout.done: $(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v syn/config.mk syn/pdn.tcl \
+                             syn/reset_timing.tcl syn/signoff.tcl
+	@mkdir -p $(call pnr_results,$(1))
+	@cp $$< $(call pnr_results,$(1))/1_2_yosys.v
+	@cp $(SIGNOFF_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
+	@$(MAKE) -C $(PNR_DIR)/$(1)/flow -f $(FLOW_HOME)/Makefile \
+	  -o $(call pnr_flow_results,$(1))/1_2_yosys.v -o $(call pnr_flow_results,$(1))/1_2_yosys.sdc \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=. PNR_UNIT=$(1) \
+	  PNR_NETLIST=$(abspath $$<) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_TARGET) \
+	  > $(PNR_DIR)/$(1)/layout.log 2>&1 || { tail -30 $(PNR_DIR)/$(1)/layout.log; exit 1; }
+	@touch $$@
+
+# Equivalence of the routed netlist with the RTL
+$(RESULTS)/pnr/$(1).eq.result: FORCE
+	@$(CHECK) $$@ pnr/$(1)/equivalence 3600 "" -- $(call eq_run,$(PNR_DIR)/$(1)/eq,rdm_$(1)_wrap,\
+	  $(call pnr_results,$(1))/6_final.v,$(PNR_DIR)/$(1)/synth/stages,$(call pnr_params,$(1)),\
+	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(addprefix -f ,$(COMMON_F) $(call unit_f,$(1))) syn/wrap/rdm_$(1)_wrap.sv)
+
+pnr-synth-$(1): $(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v
+pnr-layout-$(1): $(PNR_DIR)/$(1)/layout.done
+endef
+$(foreach u,$(PNR_UNITS),$(eval $(call pnr_rules,$(u))))
+
+pnr-synth: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/synth/rdm_$(u)_wrap.v)
+pnr-layout: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/layout.done)
+
+pnr-check:
+	@python3 syn/check_pnr.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-eq: $(foreach u,$(PNR_UNITS),$(RESULTS)/pnr/$(u).eq.result)
+	@$(SUMMARY) pnr-eq $^
+
+# GATE-LEVEL TESTS
+# The small build is synthesized whole. Verilator runs it on one top-level case with cell models
+# built from the Liberty functions, and the simulator starts it from x with the kit's cell models.
+GATE_DIR    := $(BUILD)/gate
+GATE_CASE   ?= single
+GATE_PARAMS := $(PARAMS_small)
+
+.PHONY: gate
+gate: $(RESULTS)/gate/top_$(GATE_CASE).result $(RESULTS)/gate/reset_x.result
+	@$(SUMMARY) gate $^
+
+$(GATE_DIR)/synth/rdm_top.v: $(SOURCES) $(SIGNOFF_SDC) tools/synth.tcl
+	@mkdir -p $(@D)
+	@$(call synth_run,rdm_top,$(GATE_PARAMS),$(COMMON_F) $(TOP_F),$(SIGNOFF_SDC),$(@D)) \
+	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+$(GATE_DIR)/cells.v: syn/pdk.mk
+	@mkdir -p $(@D)
+	@yosys -q -p 'read_liberty -ignore_miss_func $(STDCELL_SLOW); write_verilog -noattr $@'
+
+$(GATE_DIR)/build.stamp: $(GATE_DIR)/synth/rdm_top.v $(GATE_DIR)/cells.v dv/top/harness.cpp
+	@if verilator --cc --exe --build --timing -Wno-fatal -Wno-lint -Wno-style \
+	    --x-assign unique --x-initial unique -O1 $(GATE_DIR)/cells.v -f $(MACRO_F) $< \
+	    --top-module rdm_top dv/top/harness.cpp -Mdir $(GATE_DIR)/obj -j 2 \
+	    > $(GATE_DIR)/build.log 2>&1; then echo ok > $@; \
+	  else echo "build failed, see $(GATE_DIR)/build.log" > $@; fi
+
+$(RESULTS)/gate/top_$(GATE_CASE).result: $(GATE_DIR)/build.stamp $(TOP_DIR)/cases/stamp FORCE
+	@$(CHECK) $@ gate/top_$(GATE_CASE) 3600 "TEST PASSED" -- sh -c \
+	  'grep -qx ok $(GATE_DIR)/build.stamp && grep -qx ok $(TOP_DIR)/cases/stamp && \
+	   exec $(GATE_DIR)/obj/Vrdm_top +case=$(TOP_DIR)/cases/$(GATE_CASE) \
+	   +spacing=$$(grep -v "^#" $(TOP_DIR)/cases/$(GATE_CASE)/spacing.txt) +ready=50 +seed=$(TOP_SEED) \
+	   +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)'
+
+$(RESULTS)/gate/reset_x.result: $(GATE_DIR)/synth/rdm_top.v FORCE
+	@$(CHECK) $@ gate/reset_x 1800 "TEST PASSED" -- \
+	  $(call gate_sim_run,$(STDCELL_VERILOG) -f $(MACRO_F) $< dv/gate/tb_gate_reset.sv,tb_gate_reset)
