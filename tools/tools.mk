@@ -7,6 +7,11 @@ SYNTH_VERSION = gatesyn --version
 # $(1) file list, $(2) top, $(3) seed, $(4) module started from a random state, $(5) plusargs
 sim_run = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) $(5)
 
+# GATE-LEVEL SIMULATION
+# The kit's cell models with their specify blocks off, so that the netlist starts from x.
+# $(1) sources, $(2) top
+gate_sim_run = poppy sim -nospecify $(1) --top $(2) --seed 1
+
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets. The macro models are
 # trusted and not judged, because synthesis takes the macros as black boxes.
@@ -29,8 +34,7 @@ PNR_EXE     = $(shell command -v laypnr)
 PNR_VERSION = laypnr -version
 
 # EQUIVALENCE
-# $(1) top, $(2) parameters, $(3) sources, $(4) reference out
-eq_ref_run = gatesyn ref --top $(1) $(addprefix -G,$(2)) -o $(4) --findings $(4).findings $(3)
-# $(1) job file; the job must lie in the folder that it runs in and its inputs one folder below
-eq_run     = eqcheck --config $(1)
+# $(1) folder, $(2) top, $(3) netlist, $(4) synthesis stages, $(5) parameters, $(6) Liberty files,
+# $(7) sources
+eq_run     = tools/eqcheck_unit.sh $(1) $(2) $(3) $(4) '$(5)' '$(6)' $(7)
 EQ_VERSION = eqcheck --version

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# Usage: eqcheck_unit.sh FOLDER TOP NETLIST STAGES "PARAMS" "LIBS" SOURCES...
+# Proves NETLIST equal to the RTL of TOP. The checker refuses inputs in its own folder and paths
+# through links, so the inputs are copied one folder below FOLDER and the run starts in its real path.
+set -euo pipefail
+folder=$1 top=$2 netlist=$3 stages=$4 params=$5 libs=$6
+shift 6
+
+rm -rf "$folder/in"
+mkdir -p "$folder/in"
+cp "$netlist" "$folder/in/net.v"
+cp -r "$stages" "$folder/in/stages"
+
+lib_args=()
+lib_list=()
+for lib in $libs; do
+  lib_args+=(--lib "$lib")
+  lib_list+=("'$lib'")
+done
+param_args=()
+for param in $params; do
+  param_args+=("-G$param")
+done
+
+gatesyn ref --top "$top" "${param_args[@]}" "${lib_args[@]}" -o "$folder/in/ref.v" \
+  --findings "$folder/in/ref.findings" "$@"
+
+# The reference holds x only where the RTL writes one as a constant; golden_x stays free, so the
+# netlist must agree whatever value that x takes.
+cat > "$folder/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$(IFS=,; echo "${lib_list[*]}")]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+threads: ${EQ_THREADS:-2}
+budget_wall_s: ${EQ_BUDGET_S:-1800}
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+
+cd -P "$folder"
+eqcheck --config job.yaml
