@@ -25,8 +25,7 @@ done
 gatesyn ref --top "$top" "${param_args[@]}" "${lib_args[@]}" -o "$folder/in/ref.v" \
   --findings "$folder/in/ref.findings" "$@"
 
-# The reference holds x only where the RTL writes one as a constant; golden_x stays free, so the
-# netlist must agree whatever value that x takes.
+# golden_x stays free, so an x in the reference gives the netlist no freedom.
 cat > "$folder/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
