@@ -1,7 +1,8 @@
 # LAYOUT, EQUIVALENCE AND GATE-LEVEL SIGN-OFF
 # The large build is over 40,000 cells, so it is laid out unit by unit, each behind a wrapper in
-# syn/wrap/ with flat ports. Units that are still over 40,000 cells alone are laid out at the small
-# build.
+# syn/wrap/ with flat ports. The channelizer and the control unit are still over 40,000 cells at
+# 48 channels. Control is laid out at the small build, and the channelizer at 32 channels, because
+# at 8 its RAMs fall under the macro size and become flops, which makes it larger than at 48.
 
 PNR_UNITS  ?= ddet dec frm tim pwr out chan ctrl
 PNR_DIR    := $(BUILD)/pnr
@@ -10,13 +11,12 @@ PNR_TARGET ?= finish
 pnr_flow_results = ./results/ihp-sg13g2/rdm_$(1)/base
 SIGNOFF_SDC := syn/rdm_top.sdc
 
-pnr_params_chan := $(filter NUM_CH=%,$(PARAMS_small))
+pnr_params_chan := NUM_CH=32
 pnr_params_ctrl := $(PARAMS_small)
 pnr_params_out  := $(filter NUM_CH=% POOL_WORDS=%,$(PARAMS_large))
 pnr_params       = $(or $(pnr_params_$(1)),$(filter NUM_CH=%,$(PARAMS_large)))
 pnr_sources      = $(COMMON_F) $(call unit_f,$(1)) syn/wrap/rdm_$(1)_wrap.sv
 pnr_results      = $(PNR_DIR)/$(1)/flow/$(call pnr_flow_results,$(1))
-pnr_reports      = $(PNR_DIR)/$(1)/flow/reports/ihp-sg13g2/rdm_$(1)/base
 
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
 
