@@ -124,7 +124,7 @@ def counter_keys(channels):
         [(None, DROP_COUNT), (None, OVERRUN_COUNT)]
 
 
-def save(directory, plan, base=(), spacing_cycles=None):
+def save(directory, plan, base=(), spacing_cycles=None, options=""):
     """apb.txt in sample order with the case's own accesses after the model's at one sample,
     and plan.json with the same order for the check."""
     merged = [[s, k, a, d, e] for s, k, a, d, e in base] + plan.accesses
@@ -151,14 +151,14 @@ def save(directory, plan, base=(), spacing_cycles=None):
         json.dump({"accesses": accesses, "rules": rules}, out)
     with open(os.path.join(directory, "spacing_%s.txt" % plan.build), "w") as out:
         out.write("%d\n" % spacing_cycles)
+    with open(os.path.join(directory, "options.txt"), "w") as out:
+        out.write(options + "\n")
 
 
-def model_accesses(directory, keep_counters=False):
+def model_accesses(directory):
     """The model's accesses (coefficients, commands, closing reads) without its counter reads,
     which the case replaces with counts that know about its clears and drops."""
     accesses = read_accesses(os.path.join(directory, "apb.txt"))
-    if keep_counters:
-        return accesses
     drop = {counter_address((ch, name)) for ch in range(64) for name in CHANNEL_COUNTERS}
     return [a for a in accesses if not (a[1] == "R" and a[2] in drop)]
 
@@ -496,12 +496,12 @@ def aligned(rng, build, directory):
     after = [p for p in points if p > release + SETTLE]
     if len(stalled) < 4 or not after:
         raise ScenarioError("too few quiet points")
+    # FALSE_ALARMS is read after the release only; stalled_alarms reads it during a stall
     plan = Plan(build)
-    keys = [(ch, name) for ch in channels for name in (FALSE_ALARMS, FADE_ONSETS)]
-    drop_key = (None, DROP_COUNT)
+    keys = [(ch, FADE_ONSETS) for ch in channels] + [(None, DROP_COUNT)]
     for sample in stalled:
         plan.quiet_reads(sample)
-        plan.counters(sample, model, keys + [drop_key])
+        plan.counters(sample, model, keys)
     for sample in after:
         plan.quiet_reads(sample)
         plan.counters(sample, model, counter_keys(channels))
@@ -512,34 +512,132 @@ def aligned(rng, build, directory):
     save(directory, plan, model_accesses(directory), spacing(scenario, build))
 
 
+# BURSTS DELIVERED IN CONSECUTIVE CYCLES
+
+def back_to_back(rng, build, directory):
+    """Bursts lost before their first block are a status word alone. Three aligned channels
+    queue four each behind a stalled sink, and a sink that is always ready then takes one
+    status word a cycle, so BURST_COUNT and FALSE_ALARMS see an event in every cycle."""
+    channels = (0, 3, 7)
+    release = 30000
+    scenario = Scenario(rng, ebn0_db=25.0)
+    cs = scenario.channel_set(channels[0], 9600, 30000.0, -20.0, rows=4, cols=4, post_len=12,
+                              post_win=4, max_blocks=32, fade_limit=4)
+    for ch in channels[1:]:
+        scenario.channel_set(ch, 9600, 30000.0, -20.0)
+    for ch in channels:
+        scenario.command(ch, 0, "COMMIT", cs)
+    start = 1500
+    for _ in range(4):
+        start = scenario.burst(channels[0], cs, start, blocks=1,
+                               deep_fades=[DeepFade(48, 40, 30.0)]) + 2500
+    scenario.burst(channels[0], cs, release + 2000, blocks=1)
+    freeze(scenario)
+
+    results = write_top(directory, scenario, BANKS)
+    expect_causes(results, {ch: [LOST] * 4 + [NORMAL] for ch in channels})
+    first = results[channels[0]]
+    for ch in channels:
+        if results[ch].close_stamps != first.close_stamps:
+            raise ScenarioError("channel %d is not aligned with channel %d" % (ch, channels[0]))
+        if any(len(burst) != 1 for burst in results[ch].bursts[:4]):
+            raise ScenarioError("a lost burst of channel %d carries payload" % ch)
+    quotas = {ch: shadow.quota(shadow.from_channel_set(cs)) for ch in channels}
+    if any(stalled_drops(results, quotas, release, OUTPUT_QUEUE_WORDS).values()):
+        raise ScenarioError("the stall drops a burst")
+    model = Counters()
+    for ch in channels:
+        model.add_channel(ch, results[ch])
+    with open(os.path.join(directory, "stall.txt"), "w") as stalls:
+        stalls.write("# from_sample length\n0 %ds\n" % release)
+
+    last = len(scenario.samples) - 1
+    points = [p for p in quiet_points(model, 1000, last - SETTLE) if p > release + SETTLE]
+    if not points:
+        raise ScenarioError("no quiet point after the release")
+    plan = Plan(build)
+    for sample in points + [last]:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, counter_keys(channels))
+    save(directory, plan, model_accesses(directory), spacing(scenario, build), "+ready=100")
+
+
+# FALSE ALARMS AT A STALLED SINK
+
+def stalled_alarms(rng, build, directory):
+    """A burst closed as NO_POSTAMBLE and one closed as LOST while the sink is stalled count
+    as false alarms when they close, before the sink takes them."""
+    release = 24000
+    scenario = Scenario(rng, ebn0_db=25.0)
+    cs = scenario.channel_set(2, 9600, -40000.0, -20.0, rows=4, cols=8, max_blocks=2,
+                              fade_limit=24)
+    scenario.command(2, 0, "COMMIT", cs)
+    wrong_post = variant(cs, postamble=tx.random_word(rng, 16))
+    end = scenario.burst(2, wrong_post, 1500, blocks=2)
+    scenario.burst(2, cs, end + 2500, blocks=2, deep_fades=[DeepFade(75, 60, 30.0)])
+    scenario.burst(2, cs, release + 2000, blocks=1)
+    freeze(scenario)
+    results = write_top(directory, scenario, BANKS)
+    expect_causes(results, {2: [NO_POSTAMBLE, LOST, NORMAL]})
+    quota = shadow.quota(shadow.from_channel_set(cs))
+    if stalled_drops(results, {2: quota}, release, OUTPUT_QUEUE_WORDS)[2]:
+        raise ScenarioError("the stall drops a burst")
+    model = Counters()
+    model.add_channel(2, results[2])
+    with open(os.path.join(directory, "stall.txt"), "w") as stalls:
+        stalls.write("# from_sample length\n0 %ds\n" % release)
+
+    last = len(scenario.samples) - 1
+    points = quiet_points(model, 1000, last - SETTLE) + [last]
+    stalled = [p for p in points if results[2].close_stamps[0] < p < release - 1000]
+    after = [p for p in points if p > release + SETTLE]
+    if len(stalled) < 2 or not after:
+        raise ScenarioError("too few quiet points")
+    plan = Plan(build)
+    for sample in stalled + after:
+        plan.quiet_reads(sample)
+        plan.counters(sample, model, [(2, FALSE_ALARMS), (2, FADE_ONSETS)])
+    for sample in after:
+        plan.counters(sample, model, counter_keys([2]))
+    save(directory, plan, model_accesses(directory), spacing(scenario, build))
+
+
 # INPUT OVERRUN
 
 def overrun(rng, build, directory):
     """Zero samples on two enabled channels, presented every cycle. Every sample is either
-    accepted or counted lost, and INPUT_OVERRUN follows."""
-    count = 3000
+    accepted or counted lost, and INPUT_OVERRUN follows. A reset clears the count, and the
+    channels are enabled again after it."""
+    count = 4000
+    reset = 3000
     scenario = Scenario(rng)
+    sets = {}
     for ch, hertz in ((0, -50000.0), (4, 50000.0)):
-        cs = scenario.channel_set(ch, 2400, hertz, -20.0)
-        scenario.command(ch, 0, "COMMIT", cs)
+        sets[ch] = scenario.channel_set(ch, 2400, hertz, -20.0)
+        scenario.command(ch, 0, "COMMIT", sets[ch])
     zeros = np.zeros((count, 2), dtype=np.int64)
     scenario.synthesize = lambda: zeros
     scenario.samples = zeros
     results = write_top(directory, scenario, BANKS)
     if any(result.bursts for result in results.values()):
         raise ScenarioError("the model found a burst in zeros")
+    write_lines(os.path.join(directory, "reset.txt"), "before_sample cycles", [(reset, 16)])
 
     plan = Plan(build)
     status = reg("IRQ_STATUS")
+    lost_mask = reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW
     cleared = []
-    for sample, clear in ((500, False), (1200, True), (2000, True), (count - 1, False)):
+    for sample, clear in ((500, False), (1200, True), (2000, True), (reset - 1, False),
+                          (count - 1, False)):
+        if sample == count - 1:
+            cleared = []
         plan.quiet_reads(sample)
         accepted = plan.log(sample, reg("SAMPLE_COUNT"))
         lost = plan.log(sample, reg("OVERRUN_COUNT"))
         seen = plan.log(sample, status)
-        plan.rule("sum", reads=[accepted, lost] + cleared, value=sample)
-        plan.rule("masked", read=seen, mask=reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW,
-                  value=IRQ_APPLY_DONE | IRQ_INPUT_OVERRUN)
+        presented = sample - (reset if sample > reset else 0)
+        plan.rule("sum", reads=[accepted, lost] + cleared, value=presented)
+        plan.rule("masked", read=seen, mask=lost_mask, value=IRQ_APPLY_DONE | IRQ_INPUT_OVERRUN)
         plan.rule("nonzero", read=lost)
         plan.rule("nonzero", read=accepted)
         if sample == 500:
@@ -552,10 +650,22 @@ def overrun(rng, build, directory):
             plan.read(sample, reg("OVERRUN_COUNT"), 0)
             plan.write(sample, status, IRQ_INPUT_OVERRUN)
             seen = plan.log(sample, status)
-            plan.rule("masked", read=seen, mask=reg("IRQ_ALL") & ~IRQ_INTERNAL_OVERFLOW,
-                      value=IRQ_APPLY_DONE)
+            plan.rule("masked", read=seen, mask=lost_mask, value=IRQ_APPLY_DONE)
             plan.rule("pin", read=seen, value=0)
-    save(directory, plan, model_accesses(directory), 1)
+
+    # right after the reset, then both channels enabled again
+    plan.read(reset, reg("ID"), reg("ID_VALUE"))
+    plan.read(reset, reg("OVERRUN_COUNT"), 0)
+    plan.read(reset, reg("SAMPLE_COUNT"), 1)
+    plan.status(reset, 0, pin=0)
+    plan.read(reset, reg("IRQ_ENABLE"), 0)
+    for ch, cs in sets.items():
+        for index, word in enumerate(shadow.to_words(shadow.from_channel_set(cs))):
+            plan.write(reset + 100, channel_reg(ch, "SH_CTRL") + 4 * index, word)
+        plan.write(reset + 100, reg("COMMAND"), ch | reg("COMMAND_COMMIT"))
+    plan.write(reset + 100, reg("IRQ_ENABLE"), IRQ_INPUT_OVERRUN)
+    base = [access for access in model_accesses(directory) if access[0] < reset]
+    save(directory, plan, base, 1)
 
 
 # RESET IN MID-TRAFFIC
@@ -676,6 +786,8 @@ CASES = {
     "drop": Case(drops),
     "overrun": Case(overrun),
     "aligned": Case(aligned),
+    "back_to_back": Case(back_to_back),
+    "stalled_alarms": Case(stalled_alarms),
     "reset_traffic": Case(reset_traffic),
 }
 
