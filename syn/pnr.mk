@@ -33,9 +33,11 @@ $(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v: $(SOURCES) $(SIGNOFF_SDC) tools/synth.tcl
 	  > $$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
 # Layout from the synthesized netlist. The flow is given the netlist as its synthesis result, and
-# -o keeps it from running its own synthesis again.
+# -o keeps it from running its own synthesis again. Because -o also hides a newer netlist from the
+# later steps, a new netlist starts from an empty flow folder.
 $(PNR_DIR)/$(1)/layout.done: $(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v syn/config.mk syn/pdn.tcl \
                              syn/reset_timing.tcl syn/signoff.tcl
+	@rm -rf $(PNR_DIR)/$(1)/flow
 	@mkdir -p $(call pnr_results,$(1))
 	@cp $$< $(call pnr_results,$(1))/1_2_yosys.v
 	@cp $(SIGNOFF_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
