@@ -39,7 +39,9 @@ module rdm_ctrl_formal #(
   input logic [5:0]            drop_ch,
   input logic                  deliver_valid,
   input logic [5:0]            deliver_ch,
-  input rdm_pkg::end_cause_e   deliver_cause,
+  input logic                  close_valid,
+  input logic [5:0]            close_ch,
+  input rdm_pkg::end_cause_e   close_cause,
 
   // shadow store clients: pwr, tim, frm
   input logic [2:0]            unit_req,
@@ -80,7 +82,9 @@ module rdm_ctrl_formal #(
   assign outc.drop_ch       = drop_ch;
   assign outc.deliver_valid = deliver_valid;
   assign outc.deliver_ch    = deliver_ch;
-  assign outc.deliver_cause = deliver_cause;
+  assign outc.close_valid   = close_valid;
+  assign outc.close_ch      = close_ch;
+  assign outc.close_cause   = close_cause;
   assign shadow_pwr.req     = unit_req[0];
   assign shadow_pwr.ch      = unit_ch[0];
   assign shadow_pwr.word    = unit_word[0];

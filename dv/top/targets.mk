@@ -13,13 +13,15 @@ TARGET_CASES_fade        := fade
 TARGET_NAMES             := ber fixed detect false-alarm fade
 
 # CI versions: case, target and builds
-TARGET_SHORT        := ber_short noise_short fade_short
-short_target_ber_short   := ber
-short_target_noise_short := false-alarm
-short_target_fade_short  := fade
-short_builds_ber_short   := small
-short_builds_noise_short := small
-short_builds_fade_short  := large small
+TARGET_SHORT                  := ber_short noise_short fade_short level_drop_short
+short_target_ber_short        := ber
+short_target_noise_short      := false-alarm
+short_target_fade_short       := fade
+short_target_level_drop_short := ber
+short_builds_ber_short        := small
+short_builds_noise_short      := small
+short_builds_fade_short       := large small
+short_builds_level_drop_short := small
 
 .PHONY: targets $(addprefix target-,$(TARGET_NAMES))
 
@@ -55,7 +57,8 @@ $(foreach t,$(TARGET_NAMES),$(eval $(call target_rules,$(t))))
 
 targets:
 	@$(MAKE) -k --no-print-directory $(addprefix target-,$(TARGET_NAMES)); status=$$?; \
-	  grep -h '^TARGET' $(addprefix $(TARGET_DIR)/,$(addsuffix .txt,$(TARGET_NAMES))) /dev/null; \
+	  for name in $(TARGET_NAMES); do printf 'target-%s: ' $$name; \
+	    grep -h '^TARGET' $(TARGET_DIR)/$$name.txt 2>/dev/null || echo "no result"; done; \
 	  exit $$status
 
 # $(1) case, $(2) build

@@ -119,6 +119,16 @@ def fade_train(rng, lags, centres):
     return train
 
 
+def level_drop_train(rng, depth_db, rounds, centres):
+    """Bursts at high SNR without fading whose level falls by depth_db from the last block
+    on, through the postamble."""
+    train = Train(rng, 20.0, centres)
+    start = PAYLOAD_START + (BLOCKS - 1) * ROWS * COLS
+    for _ in range(rounds):
+        train.add(False, {ch: [DeepFade(start, 200, depth_db)] for ch in train.sets})
+    return train
+
+
 def float_bursts(train, ch):
     """The floating-point receiver on the same input samples, from the restart sample."""
     samples = train.samples[1:]
@@ -143,6 +153,8 @@ CASES.update({
     "noise_short": (lambda rng: noise_train(rng, 4000, ONE_CENTRE), ("large", "small"), False),
     "fade_short": (lambda rng: fade_train(rng, [RECOVERY_SYMBOLS] * 2, ONE_CENTRE),
                    ("large", "small"), False),
+    "level_drop_short": (lambda rng: level_drop_train(rng, 8.0, 2, ONE_CENTRE),
+                         ("large", "small"), True),
 })
 
 
@@ -224,6 +236,16 @@ def describe(result, delivered):
                 result.errors, result.bits, result.ber_with_missed))
 
 
+def causes_line(folders):
+    counts = [0] * len(CAUSE_NAMES)
+    for folder in folders:
+        for ch in folder.channels:
+            for cause in folder.causes(ch):
+                counts[cause] += 1
+    return "end causes of the design's bursts: " + ", ".join(
+        "%d %s" % (count, name) for count, name in zip(counts, CAUSE_NAMES))
+
+
 def report(lines, met):
     for line in lines:
         print(line)
@@ -249,12 +271,16 @@ def target_ber(folders, short):
             for folder in folders for ch in folder.channels)
         lines.append("float receiver: %s; its decoded bits %s the design's" % (
             describe(*folders[0].score(floating=True)), "equal" if same else "DIFFER FROM"))
-        met = same and total.errors == 0 and total.detected == total.bursts == delivered
+        normal = all(cause == NORMAL for folder in folders for ch in folder.channels
+                     for cause in folder.causes(ch))
+        met = (same and normal and total.errors == 0
+               and total.detected == total.bursts == delivered)
     else:
         lines.append("BER %.2e over detected bursts (target %.0e), %.2e with missed bursts, "
                      "%d bits sent" % (total.ber, BER_TARGET, total.ber_with_missed,
                                        total.bits + total.missed_bits))
         met = total.bits + total.missed_bits >= 20000 and total.ber <= BER_TARGET
+    lines.append(causes_line(folders))
     return report(lines, equal and met)
 
 
@@ -268,6 +294,7 @@ def target_detect(folders):
     rate = total.detected / total.bursts if total.bursts else 0.0
     lines.append("preamble detection %.4f (%d of %d, target %.2f)"
                  % (rate, total.detected, total.bursts, DETECT_TARGET))
+    lines.append(causes_line(folders))
     equal = all(folder.equal for folder in folders)
     return report(lines, equal and total.bursts >= 300 and rate >= DETECT_TARGET)
 
@@ -324,6 +351,7 @@ def target_fade(folders, short):
     """Recovery is the smallest lag from which every tried lag decodes its scored blocks
     without error, in a burst that ends NORMAL."""
     lines = []
+    per_lag = []
     good = {}
     tag_faults = 0
     for folder in folders:
@@ -336,7 +364,7 @@ def target_fade(folders, short):
                 lag = entry["lag"]
                 skip = entry["score_from_block"] * wanted.size // BLOCKS
                 if match is None:
-                    lines.append("lag %d: burst not detected" % lag)
+                    per_lag.append((lag, "lag %d: burst not detected" % lag))
                     good[lag] = False
                     continue
                 got = design[match]
@@ -348,12 +376,14 @@ def target_fade(folders, short):
                 words = folder.words[ch][match]
                 faults = fade_tags(words, fade_end - FADE_SYMBOLS, fade_end)
                 tag_faults += len(faults)
-                lines.append("lag %d: %s, %d errors in %d scored bits, %d words of %d with the "
-                             "fade tag" % (lag, CAUSE_NAMES[cause], errors, wanted.size - skip,
-                                           sum(user >> 9 & 1 for _, user, _ in words[1:]),
-                                           len(words) - 1))
-                lines += ["lag %d: %s" % (lag, fault) for fault in faults]
+                per_lag.append((lag, "lag %d: %s, %d errors in %d scored bits, %d words of %d "
+                                     "with the fade tag" % (
+                                         lag, CAUSE_NAMES[cause], errors, wanted.size - skip,
+                                         sum(user >> 9 & 1 for _, user, _ in words[1:]),
+                                         len(words) - 1)))
+                per_lag += [(lag, "lag %d: %s" % (lag, fault)) for fault in faults]
                 good[lag] = good.get(lag, True) and cause == NORMAL and errors == 0
+    lines += [text for _, text in sorted(per_lag, key=lambda item: item[0])]
     lags = sorted(good)
     recovered = None
     for lag in reversed(lags):

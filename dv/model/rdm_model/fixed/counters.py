@@ -32,8 +32,8 @@ class Counters:
     def add_channel(self, channel, result, dropped=(), shift=0, cut=None):
         """Events of one channel's model run; dropped holds the indices of dropped bursts.
 
-        A dropped burst is not delivered and counts only in DROP_COUNT. Its end cause still
-        counts as a false alarm, because the framer closed it. shift moves the run's stamps
+        A dropped burst is not delivered, so it counts in DROP_COUNT and not in BURST_COUNT.
+        Its end cause still counts as a false alarm, because false alarms count at the close. shift moves the run's stamps
         onto the presented timeline (a run started after a reset). A run that a reset cuts
         gives cut, the sample of the reset; a burst still open there is the caller's to add.
         """
