@@ -62,7 +62,9 @@ module rdm_ctrl_wrap
   input  logic [CH_W-1:0]                   outc_drop_ch,
   input  logic                              outc_deliver_valid,
   input  logic [CH_W-1:0]                   outc_deliver_ch,
-  input  end_cause_e                        outc_deliver_cause,
+  input  logic                              outc_close_valid,
+  input  logic [CH_W-1:0]                   outc_close_ch,
+  input  end_cause_e                        outc_close_cause,
 
   // FADE EVENTS
   input  logic                              evt_fade_onset,
@@ -122,7 +124,9 @@ module rdm_ctrl_wrap
   assign outc_link.drop_ch       = outc_drop_ch;
   assign outc_link.deliver_valid = outc_deliver_valid;
   assign outc_link.deliver_ch    = outc_deliver_ch;
-  assign outc_link.deliver_cause = outc_deliver_cause;
+  assign outc_link.close_valid   = outc_close_valid;
+  assign outc_link.close_ch      = outc_close_ch;
+  assign outc_link.close_cause   = outc_close_cause;
   assign evt_link.fade_onset     = evt_fade_onset;
   assign evt_link.fade_ch        = evt_fade_ch;
 

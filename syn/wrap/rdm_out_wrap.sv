@@ -35,7 +35,9 @@ module rdm_out_wrap
   output logic [CH_W-1:0]                    ctl_drop_ch,
   output logic                               ctl_deliver_valid,
   output logic [CH_W-1:0]                    ctl_deliver_ch,
-  output end_cause_e                         ctl_deliver_cause,
+  output logic                               ctl_close_valid,
+  output logic [CH_W-1:0]                    ctl_close_ch,
+  output end_cause_e                         ctl_close_cause,
 
   output logic                               overflow
 );
@@ -66,7 +68,9 @@ module rdm_out_wrap
   assign ctl_drop_ch       = ctl_link.drop_ch;
   assign ctl_deliver_valid = ctl_link.deliver_valid;
   assign ctl_deliver_ch    = ctl_link.deliver_ch;
-  assign ctl_deliver_cause = ctl_link.deliver_cause;
+  assign ctl_close_valid   = ctl_link.close_valid;
+  assign ctl_close_ch      = ctl_link.close_ch;
+  assign ctl_close_cause   = ctl_link.close_cause;
 
   rdm_out #(
     .NUM_CH    (NUM_CH),
