@@ -11,6 +11,9 @@ sim_run = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two
 # The kit's cell models with their specify blocks off, so that the netlist starts from x.
 # $(1) sources, $(2) top
 gate_sim_run = poppy sim -nospecify $(1) --top $(2) --seed 1
+# A C++ harness on the netlist, with Verilator's options. Verilator alone had not finished the
+# front end of the small build's netlist after an hour, where this build takes a minute.
+gate_build_run = poppy verilate $(1)
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets. The macro models are
