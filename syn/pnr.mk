@@ -69,7 +69,7 @@ pnr-eq: $(foreach u,$(PNR_UNITS),$(RESULTS)/pnr/$(u).eq.result)
 	@$(SUMMARY) pnr-eq $^
 
 # GATE-LEVEL TESTS
-# The small build is synthesized whole. Verilator runs it on one top-level case with cell models
+# The small build is synthesized whole. The top-level harness runs it on one case with cell models
 # built from the Liberty functions, and the simulator starts it from x with the kit's cell models.
 GATE_DIR    := $(BUILD)/gate
 GATE_CASE   ?= single
@@ -89,9 +89,10 @@ $(GATE_DIR)/cells.v: syn/pdk.mk
 	@yosys -q -p 'read_liberty -ignore_miss_func $(STDCELL_SLOW); write_verilog -noattr $@'
 
 $(GATE_DIR)/build.stamp: $(GATE_DIR)/synth/rdm_top.v $(GATE_DIR)/cells.v dv/top/harness.cpp
-	@if verilator --cc --exe --build --timing -Wno-fatal -Wno-lint -Wno-style \
+	@rm -rf $(GATE_DIR)/obj
+	@if $(call gate_build_run,--cc --exe --build --timing -Wno-fatal -Wno-lint -Wno-style \
 	    --x-assign unique --x-initial unique -O1 $(GATE_DIR)/cells.v -f $(MACRO_F) $< \
-	    --top-module rdm_top dv/top/harness.cpp -Mdir $(GATE_DIR)/obj -j 2 \
+	    --top-module rdm_top dv/top/harness.cpp -Mdir $(GATE_DIR)/obj -j 2) \
 	    > $(GATE_DIR)/build.log 2>&1; then echo ok > $@; \
 	  else echo "build failed, see $(GATE_DIR)/build.log" > $@; fi
 
