@@ -25,7 +25,9 @@ done
 gatesyn ref --top "$top" "${param_args[@]}" "${lib_args[@]}" -o "$folder/in/ref.v" \
   --findings "$folder/in/ref.findings" "$@"
 
-# golden_x stays free, so an x in the reference gives the netlist no freedom.
+# golden_x stays free, so an x in the reference gives the netlist no freedom. Both designs start
+# from the reset, because synthesis may recode a state machine into codes that the RTL never holds
+# before it.
 cat > "$folder/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -37,6 +39,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 2
 hints: ['in/stages']
 threads: ${EQ_THREADS:-2}
 budget_wall_s: ${EQ_BUDGET_S:-1800}
