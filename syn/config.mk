@@ -1,5 +1,5 @@
-# Layout of one unit on IHP SG13G2. syn/pnr.mk sets PNR_UNIT and PNR_NETLIST.
-
+# DESIGN
+# PNR_UNIT and PNR_NETLIST come from the make call in syn/pnr.mk.
 export PLATFORM            = ihp-sg13g2
 export DESIGN_NICKNAME     = rdm_$(PNR_UNIT)
 export DESIGN_NAME         = rdm_$(PNR_UNIT)_wrap
