@@ -74,6 +74,11 @@ runs `make -k lint test elab mutants-ci`.
   combinational loops, and undriven or multiply driven nets.
 - `make synth` synthesizes and times the large build at 61.44 MHz at the slow
   corner, with reports in build/synth/.
+- `make pnr` lays out each unit, checks the layout figures and proves each
+  routed netlist equal to its RTL (see Layout below). It runs outside CI.
+- `make gate` runs the synthesized small build on the top-level case `single`
+  and starts it from unknown values in the simulator to check that every
+  control output is known after reset.
 - `make mutants` runs the deliberate test bugs of dv/mutants/mutants.tsv,
   each on a copy of the tree; `mutants-ci` runs those of the units listed in
   dv/mutants/units_ci.txt.
@@ -95,16 +100,20 @@ are from `make synth`.
 | lint, both builds | 12 of 12 pass | `make lint` |
 | elaboration check, both builds | 6 of 6 pass | `make elab` |
 | deliberate test bugs killed | 26 of 30 (see the known issues for the other 4) | `make mutants` |
-| synthesis, large build, IHP SG13G2 slow corner, 61.44 MHz | worst setup slack +0.29 ns, no failing endpoint | `make synth` |
+| synthesis, large build, IHP SG13G2 slow corner, 61.44 MHz | worst setup slack +0.19 ns, no failing endpoint | `make synth` |
+| layout of the units, routed, DRC, setup and hold at both corners | see Layout below | `make pnr-check` |
+| routed netlist equal to its RTL | see Layout below | `make pnr-eq` |
+| synthesized small build on the top-level case `single` | passes (1,199,636 cycles) | `make gate` |
+| synthesized small build from unknown values, control outputs known after reset | fails, `m_axis_tlast` stays unknown (known issues) | `make gate` |
 
-Synthesis of the large build (`make synth`) gives 247,115 cells, macros
-included, and an area of 13.5 mm². Hold is not timed by synthesis. The SRAM
-macros are:
+Synthesis of the large build (`make synth`) gives 249,999 cells, macros
+included, and an area of 13.6 mm². Hold is not timed by synthesis, and neither
+is the reset input (see Layout). The SRAM macros are:
 
 | macro | count |
 |---|---|
+| RM_IHPSG13_2P_64x32_c2 | 27 |
 | RM_IHPSG13_2P_1024x16_c2_bm_bist | 24 |
-| RM_IHPSG13_2P_64x32_c2 | 26 |
 | RM_IHPSG13_1P_4096x8_c3_bm_bist | 10 |
 | RM_IHPSG13_2P_512x16_c2_bm_bist | 10 |
 | RM_IHPSG13_1P_64x64_c2_bm_bist | 6 |
@@ -115,16 +124,18 @@ macros are:
 | RM_IHPSG13_1P_1024x32_c2_bm_bist | 1 |
 | RM_IHPSG13_1P_256x48_c2_bm_bist | 1 |
 
-The worst paths all lie in the Doppler detector's averaging datapath:
+The worst paths all run from the APB address to the register read data in
+control:
 
-| endpoint | start point | slack (ns) |
-|---|---|---|
-| u_ddet.z_i[36] | u_ddet.prod[0][1] | +0.29 |
-| u_ddet.zdiff_q_q[34] | u_ddet.state[0] | +0.49 |
-| u_ddet.zmag_i_q[37] | u_ddet.zavg_i[0] | +0.54 |
+| endpoint | start point | logic levels | slack (ns) |
+|---|---|---|---|
+| u_ctrl.u_regs.done_rdata[10] | paddr[9] | 30 | +0.19 |
+| u_ctrl.u_regs.done_rdata[30] | paddr[9] | 29 | +0.24 |
+| u_ctrl.u_regs.done_rdata[28] | paddr[9] | 30 | +0.26 |
 
 The first synthesis missed the clock by 5.43 ns; the paths were shortened in
-the RTL by pipelining in two rounds, with no timing exception.
+the RTL by pipelining in two rounds. The only timing exception is the one on
+the reset input, described under Layout.
 
 Receiver figures so far come from the floating-point model only
 (`python3 -m rdm_model.ber` with `PYTHONPATH=dv/model`, under the fading test
@@ -133,6 +144,55 @@ and 5.4e-3 on two seeds of 20,160 bits under fading, 0 errors in AWGN, and
 no false alarm in 100,000 symbols of noise. The fixed-point design matches the
 bit-exact model on every top-level case, but the targets of the requirements
 have not been measured on the design yet (see the known issues).
+
+## Layout
+
+The large build is over the 40,000-cell limit for a single layout, so
+`make pnr` lays it out unit by unit, on IHP SG13G2 at 61.44 MHz with the slow
+(1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners. Every unit uses the same
+flow settings (syn/config.mk) and the same constraints (syn/rdm_top.sdc). Each
+unit is synthesized alone behind a wrapper in syn/wrap/ that brings its
+interfaces out as flat ports, then placed and routed by OpenROAD-flow-scripts
+from that netlist.
+
+- The ports keep the top level's budget: 6.5 ns of input and output delay in
+  the 16.276 ns period, with a separate minimum delay (0.8 ns in, −0.3 ns
+  out) on every port.
+- The reset input is a false path in synthesis, floorplan and placement,
+  because it is one unbuffered net to every register until placement buffers
+  it. The exception is removed before clock tree synthesis
+  (syn/reset_timing.tcl), so the reset is timed like any input at sign-off.
+- The SRAM macros bring VDD!, VDDARRAY! and VSS! up as Metal4 bars. Metal5
+  stripes across each macro join the bars and meet the core grid's TopMetal1
+  stripes (syn/pdn.tcl). Hold is repaired to a margin of 0.2 ns.
+- The units run at the large build's 48 channels, with two exceptions.
+  rdm_ctrl has 70,000 cells at 48 channels and is laid out at the small
+  build. rdm_chan has 44,000 cells at 48 channels and 52,000 at 8, where its
+  RAMs fall below the macro size and become flops, so it is laid out at 32
+  channels (37,000 cells).
+
+`make pnr-check` (syn/check_pnr.py) reads the reports of every unit and fails
+on a missing figure, an unrouted net or a wiring fault, a router DRC
+violation, or a negative worst setup or hold slack at either corner. Slacks
+are after extraction of the routed layout. `make pnr-eq` proves each routed
+netlist equal to the unit's RTL. Each unit was laid out on three cores
+(`PNR_CORES=3`) in 20 to 40 minutes, and none stopped at global routing.
+
+| unit | channels | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence | RTL of |
+|---|---|---|---|---|---|---|---|---|---|---|
+| rdm_ddet | 48 | 13,656 | 1,415 | +2.430 | +0.331 | +2.687 | +0.143 | 0 | proved | f229505 |
+| rdm_dec | 48 | 16,413 | 1,417 | +2.487 | +0.375 | +2.712 | +0.109 | 0 | no answer in 1,800 s | 81f73e1 |
+| rdm_tim | 48 | 26,047 | 1,420 | +1.332 | +0.418 | +2.229 | +0.160 | 0 | not run | f229505 |
+| rdm_pwr | 48 | 25,853 | 1,202 | +1.678 | +0.328 | +2.377 | +0.185 | 0 | no answer in 1,800 s | 81f73e1 |
+| rdm_frm | 48 | 25,217 | 3,722 | +0.695 | +0.156 | +1.947 | +0.057 | 0 | no answer in 1,800 s | 81f73e1 |
+| rdm_out | 48 | 31,746 | 2,625 | +3.703 | +0.350 | +6.965 | +0.139 | 0 | not run | 95b0637, changed since |
+| rdm_chan | 32 | 37,048 | 2,604 | +5.478 | +0.309 | +7.794 | +0.128 | 0 | not finished | 95b0637 |
+| rdm_ctrl | 8 | 33,970 | 1,336 | +1.786 | +0.391 | +2.417 | +0.163 | 0 | not finished | f229505 |
+
+Slacks are in ns. Every unit has every net routed and no wiring fault. The
+last column gives the commit whose RTL was laid out. The RTL of rdm_out has
+changed since, and its layout on this tree has not been run. An equivalence
+that is not finished was stopped before the checker's budget ran out.
 
 ## Known issues
 
@@ -145,9 +205,17 @@ in dv/known_issues.txt. The other open points are these.
 - The receiver targets (BER, fixed against float within 0.3 dB, preamble
   detection, false alarms, fade recovery) have no make target on the design
   yet; only the model figures above exist.
-- Setup timing closes in synthesis with only 0.29 ns to spare, on wire loads
-  estimated from the area. Hold, layout (`make pnr`) and equivalence are not
-  run.
+- After the reset, `m_axis_tlast` is unknown until the first word leaves
+  the output queue, because it comes straight from a data register of the
+  queue that has no reset (`rdm_out_fifo` stage 0). `make gate` fails on it.
+- Equivalence of the routed netlists is proved for rdm_ddet only. For rdm_dec,
+  rdm_tim (on its earlier RTL), rdm_pwr and rdm_frm the checker gave no answer
+  within its 1,800 s budget. It reports registers that the reset leaves unset
+  (RAM read data and interface samples with no reset), registers that
+  synthesis proved constant or merged, and points that depend on an x of the
+  RTL. The proofs of rdm_chan and rdm_ctrl were stopped unfinished, and those
+  of rdm_tim on this tree and of rdm_out were not run.
+- rdm_out was laid out from RTL that has changed since (95b0637).
 - The formal proofs (`make formal`, about 16 minutes, not in CI) found two
   faults in control: a park report that meets a refused FLUSH command is lost,
   so the channel never applies its commit; and a park report in the first
@@ -173,7 +241,7 @@ in dv/known_issues.txt. The other open points are these.
   for CI at this stage; the top-level share is most of it.
 - Not built yet: top-level reset in mid-traffic, top-level drops at a stalled
   sink (the output testbench covers them at unit level), counter checks
-  across resets, line and branch coverage, `make pnr`.
+  across resets, line and branch coverage.
 - Mutants: m14 and m23 survive and are waived (each changes the reset value
   of a flag that no output can see), m17 is proved equivalent with
   `dv/mutants/equiv.sh`, and m27 survives without a test or proof (the
