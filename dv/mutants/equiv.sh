@@ -1,11 +1,15 @@
 #!/usr/bin/env bash
-# Usage: equiv.sh ID TOP WORK_DIR
+# Usage: equiv.sh ID TOP WORK_DIR [FILE...]
 # Proves mutant ID equivalent to the RTL at module TOP (the module of the mutated file) with eqy.
+# FILEs, relative to the project root, are modules that TOP instantiates, read unchanged on both sides.
 set -u
 id=$1
 top=$2
 work=$(mkdir -p "$3" && cd "$3" && pwd)
 root=$(cd "$(dirname "$0")/../.." && pwd)
+shift 3
+extra=""
+for name in "$@"; do extra="$extra $root/$name"; done
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
 [ -n "$row" ] || { echo "no row $id"; exit 1; }
@@ -19,11 +23,11 @@ python3 "$root/dv/mutants/locate.py" "$id" "$root" "$work/gate.sv" > /dev/null |
 
 cat > "$work/$id.eqy" <<CFG
 [gold]
-read_slang $packages $work/gold.sv --top $top
+read_slang $packages$extra $work/gold.sv --top $top
 prep -top $top
 
 [gate]
-read_slang $packages $work/gate.sv --top $top
+read_slang $packages$extra $work/gate.sv --top $top
 prep -top $top
 
 [strategy sby]
