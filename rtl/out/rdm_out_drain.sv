@@ -258,7 +258,8 @@ module rdm_out_drain #(
   assign m_axis_tvalid = out_valid;
   assign m_axis_tdata  = out_word.data;
   assign m_axis_tuser  = out_word.user;
-  assign m_axis_tlast  = out_word.last;
+  // Gate TLAST with valid so that it is known from reset, because the queue data stage is not reset
+  assign m_axis_tlast  = out_valid && out_word.last;
   assign overflow      = out_overflow;
 
   // DELIVERY
