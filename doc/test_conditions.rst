@@ -275,3 +275,12 @@ Status against the targets
   and at 8 dB 27 errors (float) and 42 (fixed).
 * Fade recovery. The floating-point receiver passes the model's test of it
   at 9,600 sym/s.
+
+The design is measured by ``make targets`` (one target each: ``target-ber``,
+``target-fixed``, ``target-detect``, ``target-false-alarm`` and
+``target-fade``). These run the top-level harness on the large build with six
+channels of the receiver set 100 kHz apart, seed 1, and score the design's
+bursts with the same ``score()``. The fixed-point comparison there runs the
+design and the floating-point receiver on the same samples from 9 to 15 dB,
+with 24,192 bits a point, which places the BER of 1e-3 to about ±0.3 dB. The
+README gives the figures.

@@ -116,11 +116,11 @@ bursts were equal to the bit-exact model's.
 
 | target | requirement | result | measured by |
 |---|---|---|---|
-| BER at 11 dB | ≤ 1e-3 | TBER_RESULT | `make target-ber` |
-| fixed-point against floating-point | ≤ 0.3 dB | TFIX_RESULT | `make target-fixed` |
+| BER at 11 dB | ≤ 1e-3 | 9.67e-3 (234 errors in 24,192 bits, 24 of 24 bursts detected), missed | `make target-ber` |
+| fixed-point against floating-point | ≤ 0.3 dB | 1e-3 at 12.65 dB for the design and 12.74 dB for the floating-point receiver (−0.09 dB), met | `make target-fixed` |
 | preamble detection | ≥ 99% | TDET_RESULT | `make target-detect` |
-| false alarms on noise alone | ≤ 1e-4 per symbol | TFA_RESULT | `make target-false-alarm` |
-| decoded bits after a 30 dB fade of 100 symbols | within 20 symbols | TFADE_RESULT | `make target-fade` |
+| false alarms on noise alone | ≤ 1e-4 per symbol | 0 bursts in 100,764 symbols, met | `make target-false-alarm` |
+| decoded bits after a 30 dB fade of 100 symbols | within 20 symbols | bits right from 0 symbols after the fade ends, every burst NORMAL, met | `make target-fade` |
 
 BER is counted over the bursts that were detected, and a missed burst is
 scored by the detection target. The figure with the bits of missed bursts
@@ -131,11 +131,145 @@ and 5.3e-3 in the bit-exact one, and 1e-3 at 12.79 and 12.81 dB
 
 ### Synthesis
 
-SYNTH_SECTION
+Synthesis of the large build (`make synth`, run on this tree before the last
+change, which gates TLAST with TVALID) gives 249,999 cells, macros included,
+and an area of 13.6 mm², with a worst setup slack of +0.19 ns at the slow
+corner at 61.44 MHz and no failing endpoint. Hold is not timed by synthesis,
+and neither is the reset input (see Layout). The SRAM macros are:
+
+| macro | count |
+|---|---|
+| RM_IHPSG13_2P_64x32_c2 | 27 |
+| RM_IHPSG13_2P_1024x16_c2_bm_bist | 24 |
+| RM_IHPSG13_1P_4096x8_c3_bm_bist | 10 |
+| RM_IHPSG13_2P_512x16_c2_bm_bist | 10 |
+| RM_IHPSG13_1P_64x64_c2_bm_bist | 6 |
+| RM_IHPSG13_2P_512x32_c2_bm_bist | 6 |
+| RM_IHPSG13_2P_64x22_c2 | 5 |
+| RM_IHPSG13_2P_256x16_c2_bm_bist | 2 |
+| RM_IHPSG13_2P_256x32_c2_bm_bist | 2 |
+| RM_IHPSG13_1P_1024x32_c2_bm_bist | 1 |
+| RM_IHPSG13_1P_256x48_c2_bm_bist | 1 |
+
+The worst paths all run from the APB address to the register read data in
+control:
+
+| endpoint | start point | logic levels | slack (ns) |
+|---|---|---|---|
+| u_ctrl.u_regs.done_rdata[10] | paddr[9] | 30 | +0.19 |
+| u_ctrl.u_regs.done_rdata[30] | paddr[9] | 29 | +0.24 |
+| u_ctrl.u_regs.done_rdata[28] | paddr[9] | 30 | +0.26 |
+
+The paths were shortened in the RTL by pipelining. The only timing exception
+is the one on the reset input, described under Layout.
+
+## Layout
+
+The large build is over the 40,000-cell limit for a single layout, so
+`make pnr` lays it out unit by unit, on IHP SG13G2 at 61.44 MHz with the slow
+(1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners. Every unit uses the same
+flow settings (syn/config.mk) and the same constraints (syn/rdm_top.sdc). Each
+unit is synthesized alone behind a wrapper in syn/wrap/ that brings its
+interfaces out as flat ports, then placed and routed by OpenROAD-flow-scripts
+from that netlist.
+
+- The ports keep the top level's budget: 6.5 ns of input and output delay in
+  the 16.276 ns period, with a separate minimum delay (0.8 ns in, −0.3 ns
+  out) on every port.
+- The reset input is a false path in synthesis, floorplan and placement,
+  because it is one unbuffered net to every register until placement buffers
+  it. The exception is removed before clock tree synthesis
+  (syn/reset_timing.tcl), so the reset is timed like any input at sign-off.
+- The SRAM macros bring VDD!, VDDARRAY! and VSS! up as Metal4 bars. Metal5
+  stripes across each macro join the bars and meet the core grid's TopMetal1
+  stripes (syn/pdn.tcl). Hold is repaired to a margin of 0.2 ns.
+- The units run at the large build's 48 channels, with two exceptions.
+  rdm_ctrl has 70,000 cells at 48 channels and is laid out at the small
+  build. rdm_chan has 44,000 cells at 48 channels and 52,000 at 8, where its
+  RAMs fall below the macro size and become flops, so it is laid out at 32
+  channels (37,000 cells).
+
+`make pnr-check` (syn/check_pnr.py) reads the reports of every unit and fails
+on a missing figure, an unrouted net or a wiring fault, a router DRC
+violation, or a negative worst setup or hold slack at either corner. Slacks
+are after extraction of the routed layout. `make pnr-eq` proves each routed
+netlist equal to the unit's RTL. Each unit was laid out on three cores
+(`PNR_CORES=3`) in 20 to 40 minutes, and none stopped at global routing.
+
+| unit | channels | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence | RTL of |
+|---|---|---|---|---|---|---|---|---|---|---|
+| rdm_ddet | 48 | 13,656 | 1,415 | +2.430 | +0.331 | +2.687 | +0.143 | 0 | proved | f229505 |
+| rdm_dec | 48 | 16,413 | 1,417 | +2.487 | +0.375 | +2.712 | +0.109 | 0 | no answer in 1,800 s | 81f73e1 |
+| rdm_tim | 48 | 26,047 | 1,420 | +1.332 | +0.418 | +2.229 | +0.160 | 0 | not run | f229505 |
+| rdm_pwr | 48 | 25,853 | 1,202 | +1.678 | +0.328 | +2.377 | +0.185 | 0 | no answer in 1,800 s | 81f73e1 |
+| rdm_frm | 48 | 25,217 | 3,722 | +0.695 | +0.156 | +1.947 | +0.057 | 0 | no answer in 1,800 s | 81f73e1 |
+| rdm_out | 48 | 31,746 | 2,625 | +3.703 | +0.350 | +6.965 | +0.139 | 0 | not run | 95b0637, changed since |
+| rdm_chan | 32 | 37,048 | 2,604 | +5.478 | +0.309 | +7.794 | +0.128 | 0 | not finished | 95b0637 |
+| rdm_ctrl | 8 | 33,970 | 1,336 | +1.786 | +0.391 | +2.417 | +0.163 | 0 | not finished | f229505 |
+
+Slacks are in ns. Every unit has every net routed and no wiring fault. The
+last column gives the commit whose RTL was laid out. The RTL of rdm_out has
+changed since, and its layout on this tree has not been run. An equivalence
+that is not finished was stopped before the checker's budget ran out.
 
 ## Known issues
 
 The failing checks that CI reports as known are listed, with their reasons,
 in dv/known_issues.txt. The other open points are these.
 
-KNOWN_SECTION
+- BER target missed. The design gives a BER of 9.67e-3 at 11 dB under the fading
+  test conditions (`make target-ber`), against 1e-3, and reaches 1e-3 at
+  12.65 dB (`make target-fixed`). The models agree (5.0e-3 floating-point and
+  5.3e-3 bit-exact at 11 dB over 600 bursts, 1e-3 at 12.79 and 12.81 dB).
+  Two receiver changes were measured: normalization of the soft symbols by a
+  slow level average with a limiter that keeps their angle (adopted, from
+  about 7e-3 to 5e-3), and a Doppler average of 128 symbols (within the
+  spread, not adopted). With the true carrier offset, timing and level all
+  given to the floating-point receiver the BER is still 3.1e-3, so most of
+  the loss lies in the receiver structure under this channel
+  (doc/test_conditions.rst).
+- In the models, 4 or 5 of 600 bursts are missed at every point from 11 to
+  14 dB. The cause has not been looked into.
+- `review_weak_after_strong_close` fails in the model on seed 36 (CI runs
+  seed 1): the framer opens a burst about 12 symbols after the strong burst
+  ends and before the weak one starts.
+- A 30 dB fade that starts inside the sync word still opens the burst (the
+  radiometer lags about 11 symbols), and the burst decodes with many errors,
+  every word carrying the fade tag.
+- At 2,400 sym/s the 64-tap FIR reaches only 24 dB of stopband, so a
+  neighbour 20 dB stronger at the closest legal spacing leaves about −11.5 dB
+  of interference (doc/test_conditions.rst). The Doppler and adjacent-channel
+  review cases check the weak channel against the model only, not against
+  the transmitted bits.
+- Equivalence of the routed netlists is proved for rdm_ddet only (see
+  Layout). Only the router's DRC was run, not KLayout DRC or LVS, and the
+  SRAM power grid gives 96 PDN-0110 warnings where a Metal5 stripe only
+  grazes the end of a Metal4 bar. rdm_out has not been laid out again since
+  its RTL changed.
+- The cover point of a park report that meets an accepted FLUSH of its
+  channel in the same cycle is never hit. The race is covered by the control
+  proofs. Not built as cover points: every APB error case, a park with
+  `present` low after a commit inside a sync word, and sample spacing
+  exactly at S_min.
+- Deliberate test bugs: m14 and m23 survive and are waived (each changes the
+  reset value of a flag that no output can see). m17 and m35 are proved
+  equivalent with `dv/mutants/equiv.sh`. m27 survives its bench and is
+  proved equivalent under the framer's read spacing, which the framer's
+  cover module asserts in every run; that the framer uses the read data
+  only in those cycles is argued from the code, not proved.
+- The formal proofs run at four channels. The time from a marker to its
+  retirement depends on the queues behind the channel and is not bounded by
+  a proof.
+- Weak spots of the tests: the decoder bench never runs with a stalled sink
+  in CI, so the traceback's stall branches are not taken; a reset in the
+  middle of an APB access is not tested; the harness's rule across a reset
+  cannot tell a burst lost to the reset from one the design should have
+  delivered before it; `reconfig_flush_at_park` at n_p + 1 assumes that the
+  park report takes more than one sample spacing to reach control, which the
+  specification does not state; the wrap of the 32-bit counters and a
+  DROP_COUNT cleared by reset are not exercised; INTERNAL_OVERFLOW cannot be
+  provoked legally from the ports, so its interrupt is tested in the control
+  testbench only; the `ctrl_out` scoreboard matches a delivered burst to the
+  first equal closed burst of its channel, so its cases avoid dropping some
+  of many equal short bursts.
+- CI_TIME_LINE
