@@ -87,38 +87,51 @@ runs `make -k lint test elab coverage formal mutants-ci`.
   `target-fade`).
 - `make synth` synthesizes and times the large build at 61.44 MHz at the slow
   corner, with reports in build/synth/.
+- `make pnr` lays out each unit, checks the layout figures and proves each
+  routed netlist equal to its RTL (see Layout below). It runs outside CI.
+- `make gate` runs the synthesized small build on the top-level case `single`
+  and starts it from unknown values in the simulator to check that every
+  control output is known after reset. It runs outside CI.
 
 Each step ends with `N passed, N failed`. A failure listed with its reason in
 dv/known_issues.txt is reported but does not fail the build.
 
 ## Measured results
 
-All figures come from runs of this tree, except where a line says otherwise.
+The figures of the first table come from one run of `bash .ci/run` on 8
+cores that other jobs shared. That run was made on this tree before its last
+changes: TLAST gated with TVALID, each bench seed given its own stimulus, and
+the equivalence proof of m35. After them the unit testbenches (`make test`
+with `TESTS` naming every bench), the control testbench, lint and the
+affected top-level cases were run again and pass.
 
 | what | result | measured by |
 |---|---|---|
-| unit testbenches, both simulators, fixed seeds | UNIT_RESULT | `make test` |
-| top-level cases against the bit-exact model, both builds | TOP_RESULT | `make test` |
-| model self-checks | MODEL_RESULT | `make test` |
-| lint, both builds | LINT_RESULT | `make lint` |
-| elaboration check, both builds | ELAB_RESULT | `make elab` |
-| line and branch coverage | COV_RESULT | `make coverage` |
-| formal proofs at 4 channels | FORMAL_RESULT | `make formal` |
-| deliberate test bugs | MUTANT_RESULT | `make mutants-ci` |
-| `bash .ci/run` | CI_RESULT | |
+| unit testbenches, both simulators, fixed seeds | 42 of 42 runs pass | `make test` |
+| top-level cases against the bit-exact model, both builds | 116 of 116 pass | `make test` |
+| model self-checks | 154 of 154 pass | `make test` |
+| lint, both builds | 12 of 12 pass | `make lint` |
+| elaboration check, both builds | 6 of 6 pass | `make elab` |
+| line and branch coverage | 98.8% of lines (2,774 of 2,808) and 97.7% of branches (1,180 of 1,208) in each build, 48 of 48 cover points hit | `make coverage` |
+| formal proofs at 4 channels | 22 of 22 properties proved, unbounded | `make formal` |
+| deliberate test bugs | 25 of 30 killed, the other 5 waived or proved equivalent (known issues) | `make mutants-ci` |
+| synthesized small build on the top-level case `single` | passes (1,199,636 cycles) | `make gate` |
+| synthesized small build from unknown values, control outputs known after reset | passes | `make gate` |
+| `bash .ci/run` | 377 passed, 1 failed (m35, since proved equivalent and listed), in 55 minutes | |
 
 ### Receiver targets
 
 The targets are measured on the design through the top-level harness, under
 the fading test conditions of doc/test_conditions.rst, at 9,600 sym/s on six
-channels 100 kHz apart in the large build (seed 1). In every run the design's
-bursts were equal to the bit-exact model's.
+channels 100 kHz apart in the large build (seed 1), on the same tree as the
+CI run above. In every run the design's bursts were equal to the bit-exact
+model's.
 
 | target | requirement | result | measured by |
 |---|---|---|---|
 | BER at 11 dB | ≤ 1e-3 | 9.67e-3 (234 errors in 24,192 bits, 24 of 24 bursts detected), missed | `make target-ber` |
 | fixed-point against floating-point | ≤ 0.3 dB | 1e-3 at 12.65 dB for the design and 12.74 dB for the floating-point receiver (−0.09 dB), met | `make target-fixed` |
-| preamble detection | ≥ 99% | TDET_RESULT | `make target-detect` |
+| preamble detection | ≥ 99% | 300 of 300 bursts, met | `make target-detect` |
 | false alarms on noise alone | ≤ 1e-4 per symbol | 0 bursts in 100,764 symbols, met | `make target-false-alarm` |
 | decoded bits after a 30 dB fade of 100 symbols | within 20 symbols | bits right from 0 symbols after the fade ends, every burst NORMAL, met | `make target-fade` |
 
@@ -246,11 +259,9 @@ in dv/known_issues.txt. The other open points are these.
   SRAM power grid gives 96 PDN-0110 warnings where a Metal5 stripe only
   grazes the end of a Metal4 bar. rdm_out has not been laid out again since
   its RTL changed.
-- The cover point of a park report that meets an accepted FLUSH of its
-  channel in the same cycle is never hit. The race is covered by the control
-  proofs. Not built as cover points: every APB error case, a park with
-  `present` low after a commit inside a sync word, and sample spacing
-  exactly at S_min.
+- Not built as cover points: every APB error case, a park with `present`
+  low after a commit inside a sync word, and sample spacing exactly at
+  S_min.
 - Deliberate test bugs: m14 and m23 survive and are waived (each changes the
   reset value of a flag that no output can see). m17 and m35 are proved
   equivalent with `dv/mutants/equiv.sh`. m27 survives its bench and is
@@ -272,4 +283,7 @@ in dv/known_issues.txt. The other open points are these.
   testbench only; the `ctrl_out` scoreboard matches a delivered burst to the
   first equal closed burst of its channel, so its cases avoid dropping some
   of many equal short bursts.
-- CI_TIME_LINE
+- `bash .ci/run` took 55 minutes on 8 cores shared with other jobs (load
+  average 10 to 20), against the aim of half an hour. The top-level cases
+  run twice, once in `make test` and once in the coverage builds, and make
+  up most of it.
