@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Usage: eqcheck_unit.sh FOLDER TOP NETLIST STAGES "PARAMS" "LIBS" SOURCES...
+# Settings of one unit, where it needs its own, are in eq/TOP.yaml beside this script.
 # Proves NETLIST equal to the RTL of TOP. The checker refuses inputs in its own folder and paths
 # through links, so the inputs are copied one folder below FOLDER and the run starts in its real path.
 set -euo pipefail
@@ -28,7 +29,7 @@ gatesyn ref --top "$top" "${param_args[@]}" "${lib_args[@]}" -o "$folder/in/ref.
 # golden_x stays free, so an x in the reference gives the netlist no freedom. Both designs start
 # from the reset, because synthesis may recode a state machine into codes that the RTL never holds
 # before it.
-cat > "$folder/job.yaml" <<JOB
+cat > "$folder/base.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -47,6 +48,15 @@ budget_wall_s: ${EQ_BUDGET_S:-1800}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+
+# Unit settings: a key in eq/TOP.yaml replaces the same key above
+extra="$(dirname "$(readlink -f "$0")")/eq/$top.yaml"
+if [ -f "$extra" ]; then
+  keys=$(sed -n 's/^\([a-z_0-9]*\):.*/\1/p' "$extra" | paste -sd'|')
+  { grep -Ev "^($keys):" "$folder/base.yaml"; cat "$extra"; } > "$folder/job.yaml"
+else
+  cp "$folder/base.yaml" "$folder/job.yaml"
+fi
 
 cd -P "$folder"
 eqcheck --config job.yaml
