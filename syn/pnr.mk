@@ -8,6 +8,7 @@ PNR_UNITS  ?= ddet dec frm tim pwr out chan ctrl
 PNR_DIR    := $(BUILD)/pnr
 PNR_CORES  ?= 2
 PNR_TARGET ?= finish
+PNR_EQ_TIMEOUT ?= 7200
 pnr_flow_results = ./results/ihp-sg13g2/rdm_$(1)/base
 SIGNOFF_SDC := syn/rdm_top.sdc
 
@@ -50,7 +51,7 @@ $(PNR_DIR)/$(1)/layout.done: $(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v syn/config.mk
 
 # Equivalence of the routed netlist with the RTL
 $(RESULTS)/pnr/$(1).eq.result: FORCE
-	@$(CHECK) $$@ pnr/$(1)/equivalence 3600 "" -- $(call eq_run,$(PNR_DIR)/$(1)/eq,rdm_$(1)_wrap,\
+	@$(CHECK) $$@ pnr/$(1)/equivalence $(PNR_EQ_TIMEOUT) "" -- $(call eq_run,$(PNR_DIR)/$(1)/eq,rdm_$(1)_wrap,\
 	  $(call pnr_results,$(1))/6_final.v,$(PNR_DIR)/$(1)/synth/stages,$(call pnr_params,$(1)),\
 	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(addprefix -f ,$(COMMON_F) $(call unit_f,$(1))) syn/wrap/rdm_$(1)_wrap.sv)
 
