@@ -7,7 +7,7 @@ set -euo pipefail
 folder=$1 top=$2 netlist=$3 stages=$4 params=$5 libs=$6
 shift 6
 
-rm -rf "$folder/in"
+rm -rf "$folder/in" "$folder/diff.vcd"
 mkdir -p "$folder/in"
 cp "$netlist" "$folder/in/net.v"
 cp -r "$stages" "$folder/in/stages"
@@ -47,9 +47,11 @@ threads: ${EQ_THREADS:-2}
 budget_wall_s: ${EQ_BUDGET_S:-1800}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
+trace_vcd: 'diff.vcd'
 JOB
 
-# Unit settings: a key in eq/TOP.yaml replaces the same key above
+# Unit settings: a key in eq/TOP.yaml replaces the same key above. A failing run leaves the
+# waves of the difference in diff.vcd.
 extra="$(dirname "$(readlink -f "$0")")/eq/$top.yaml"
 if [ -f "$extra" ]; then
   keys=$(sed -n 's/^\([a-z_0-9]*\):.*/\1/p' "$extra" | paste -sd'|')
