@@ -96,6 +96,11 @@ SIMS     ?= verilator sim
 cfg       = $(shell sed -n 's/^$(2) *= *//p' dv/tb/$(1)/test.cfg 2>/dev/null)
 seeds     = $(or $(call cfg,$(1),seeds),1)
 timeout   = $(or $(call cfg,$(1),timeout),300)
+# A named case in test.cfg's cases runs alone on seed 1 with +case=NAME, beside the seeds.
+cases     = $(call cfg,$(1),cases)
+runs      = $(call seeds,$(1)) $(call cases,$(1))
+run_seed  = $(if $(filter $(2),$(call cases,$(1))),1,$(2))
+run_case  = $(if $(filter $(2),$(call cases,$(1))),+case=$(2))
 
 VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                       --x-assign unique --x-initial unique -O2 $(VERILATOR_COVERAGE)
@@ -115,14 +120,14 @@ $(foreach t,$(TESTS),$(eval $(call build_rules,$(t))))
 define test_rules
 $(RESULTS)/test/$(1)/verilator.$(2).result: $(BUILD)/test/$(1)/verilator.stamp FORCE
 	@$(CHECK) $$@ test/$(1)/verilator/$(2) $(call timeout,$(1)) "TEST PASSED" -- sh -c \
-	  'grep -qx ok $$< && exec $(BUILD)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(2)) $(call BENCH_SEED_FLAGS,$(2)) $(call cfg,$(1),plusargs)'
+	  'grep -qx ok $$< && exec $(BUILD)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(call run_seed,$(1),$(2))) $(call BENCH_SEED_FLAGS,$(call run_seed,$(1),$(2))) $(call run_case,$(1),$(2)) $(call cfg,$(1),plusargs)'
 $(RESULTS)/test/$(1)/sim.$(2).result: FORCE
 	@$(CHECK) $$@ test/$(1)/sim/$(2) $(call timeout,$(1)) "TEST PASSED" -- \
-	  $(call sim_run,dv/tb/$(1)/files.f,tb_$(1),$(2),$(or $(call cfg,$(1),dut),rdm_$(1)),$(call BENCH_SEED_FLAGS,$(2)) $(call cfg,$(1),plusargs))
+	  $(call sim_run,dv/tb/$(1)/files.f,tb_$(1),$(call run_seed,$(1),$(2)),$(or $(call cfg,$(1),dut),rdm_$(1)),$(call BENCH_SEED_FLAGS,$(call run_seed,$(1),$(2))) $(call run_case,$(1),$(2)) $(call cfg,$(1),plusargs))
 endef
-$(foreach t,$(TESTS),$(foreach s,$(call seeds,$(t)),$(eval $(call test_rules,$(t),$(s)))))
+$(foreach t,$(TESTS),$(foreach s,$(call runs,$(t)),$(eval $(call test_rules,$(t),$(s)))))
 
-TEST_RESULTS := $(foreach t,$(TESTS),$(foreach s,$(call seeds,$(t)),$(foreach m,$(SIMS),$(RESULTS)/test/$(t)/$(m).$(s).result)))
+TEST_RESULTS := $(foreach t,$(TESTS),$(foreach s,$(call runs,$(t)),$(foreach m,$(SIMS),$(RESULTS)/test/$(t)/$(m).$(s).result)))
 
 # Model self-checks, only in a full run
 ifeq ($(origin TESTS),file)
