@@ -878,9 +878,33 @@ module tb_chan;
     finish_case();
   endtask
 
+  // BANK REUSE AFTER A FLUSH
+  // Channel 0 runs at 9,600 sym/s on bank 2 and is flushed onto bank 5 at a sample that completes
+  // an FIR output. Once the marker has issued, no active or shadow set names bank 2, so control
+  // takes host writes to it. Outputs of samples before the marker must keep the taps they were
+  // computed under.
+  task automatic case_bank_reuse_after_flush();
+    start_case("bank reuse after flush", 100);
+    add_event(0, 0, 1'b1, 2, 2, 30000.0, 1'b0);
+    add_event(640, 0, 1'b1, 2, 5, 30000.0, 1'b1);
+    sort_events();
+    fork
+      send_samples(900, spacing_for(1, 4));
+      begin
+        do @(posedge clk);
+        while (!(sched.inject_valid && sched.inject_ch == '0 && sample_count > 600));
+        for (int tap = 0; tap < 64; tap++) begin
+          coef_write(2, tap, 131071 - 4096 * (tap % 8));
+        end
+      end
+    join
+    finish_case();
+  endtask
+
   // MAIN
   initial begin
     string directory;
+    string case_only;
     int    seed;
 
     errors          = 0;
@@ -911,7 +935,12 @@ module tb_chan;
       coef_check(tap % 8, tap);
     end
 
-    if ($value$plusargs("vectors=%s", directory)) begin
+    if ($value$plusargs("case=%s", case_only)) begin
+      case (case_only)
+        "bank_reuse_after_flush": case_bank_reuse_after_flush();
+        default: fail($sformatf("no case named %s", case_only));
+      endcase
+    end else if ($value$plusargs("vectors=%s", directory)) begin
       run_vectors(directory);
     end else begin
       case_rates();

@@ -777,31 +777,100 @@ task automatic case_reset_in_traffic();
   check(drops_seen == 1 && !m_axis_tvalid, "burst on a disabled channel after reset");
 endtask
 
+// FLUSH THAT SHRINKS THE QUOTA
+// A burst cut by a flush still has payload on its way to the output unit after its marker has
+// issued. The sink is live and both sets are admitted, so the burst must leave whole as TRUNCATED
+// whatever quota the new set brings.
+task automatic case_flush_shrinks_quota();
+  localparam int unsigned CH = 6;
+  int unsigned drops_before;
+  int unsigned delivered_before;
+  burst_c      burst;
+  item_t       item;
+
+  ready_percent    = 100;
+  drops_before     = drops_on[CH];
+  delivered_before = board.delivered;
+  write_set(CH, 1'b1, RDM_RATE_2400, 3, 32);
+  apply_and_wait(CH);
+  rd_expect(ch_reg(CH, RDM_CH_QUOTA), 32'(quota_of(32, 16, 16)), "QUOTA of the long set");
+
+  // The first 300 symbols reach the output unit before the flush, which fills two pages.
+  burst       = new(CH);
+  burst.cause = 3;
+  item        = blank_item(CH);
+  item.item   = OITEM_OPEN;
+  items.push_back(item);
+  for (int unsigned index = 0; index < 600; index++) begin
+    item      = blank_item(CH);
+    item.item = OITEM_PAY;
+    item.bits = 2'($urandom());
+    items.push_back(item);
+    burst.symbols.push_back(item.bits);
+    burst.fades.push_back(1'b0);
+    burst.misses.push_back(1'b0);
+    if (index == 299) begin
+      wait_items_done();
+      items_hold = 1'b1;
+    end
+  end
+  item       = blank_item(CH);
+  item.item  = OITEM_CLOSE;
+  item.cause = 3;
+  items.push_back(item);
+  board.close(burst);
+  rd_expect(ch_reg(CH, RDM_CH_QUOTA), (32'd2 << 16) | 32'(quota_of(32, 16, 16)), "two pages held");
+
+  // The new set needs two pages, one block of 4 by 4.
+  write_set(CH, 1'b1, RDM_RATE_2400, 3, 1, 4, 4, 8, 2);
+  commit_expect(CH, 1'b1, 1'b1);
+  while (expect_valid[CH]) @(posedge clk);
+  items_hold = 1'b0;
+  wait_state(CH, RDM_APPLY_IDLE);
+  wait_drained();
+  board.flush_remaining();
+  check(drops_on[CH] == drops_before,
+        $sformatf("channel %0d: the truncated burst was dropped (%0d drops)", CH, drops_on[CH] - drops_before));
+  check(board.delivered - delivered_before == 1 && board.skipped == 0,
+        $sformatf("%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped));
+  rd_expect(16'(RDM_DROP_COUNT), 32'd0, "DROP_COUNT");
+endtask
+
 // SEQUENCE
+// With +case=NAME one case runs alone after the reset, otherwise the whole sequence runs.
 initial begin
   int unsigned run_seed;
+  string       case_only;
   if (!$value$plusargs("seed=%d", run_seed)) begin
     run_seed = 1;
   end
   void'($urandom(run_seed));
   do_reset(5);
-  case_first_cycle_coef();
-  case_reset_values();
-  case_apb_errors();
-  samples_on = 1'b1;
-  case_admission();
-  case_bank_locks();
-  case_apply_paths();
-  case_report_races();
-  case_live_sink(60, 60);
-  case_live_sink(40, 100);
-  case_stall();
-  case_counters();
-  case_stalled_alarms();
-  case_events_every_cycle(3000);
-  case_close_every_cycle(300);
-  case_irq();
-  case_reset_in_traffic();
+  if ($value$plusargs("case=%s", case_only)) begin
+    samples_on = 1'b1;
+    case (case_only)
+      "flush_shrinks_quota": case_flush_shrinks_quota();
+      default: check(1'b0, $sformatf("no case named %s", case_only));
+    endcase
+  end else begin
+    case_first_cycle_coef();
+    case_reset_values();
+    case_apb_errors();
+    samples_on = 1'b1;
+    case_admission();
+    case_bank_locks();
+    case_apply_paths();
+    case_report_races();
+    case_live_sink(60, 60);
+    case_live_sink(40, 100);
+    case_stall();
+    case_counters();
+    case_stalled_alarms();
+    case_events_every_cycle(3000);
+    case_close_every_cycle(300);
+    case_irq();
+    case_reset_in_traffic();
+  end
   check(apb_max_wait < 256, $sformatf("longest APB wait %0d cycles", apb_max_wait));
   check(loads_checked > 0, "no shadow loads checked");
   for (int unit = 0; unit < 3; unit++) begin
