@@ -5,7 +5,7 @@ interface rdm_out_ctl_if #(
 );
   import rdm_pkg::*;
 
-  logic [PAGE_CNT_W-1:0] quota [NUM_CH];   // active quota in pages
+  logic [PAGE_CNT_W-1:0] quota [NUM_CH];   // quota in force, in pages
   logic [PAGE_CNT_W-1:0] held  [NUM_CH];   // pages the channel holds now
   logic                  retire_valid;     // an APPLY marker reached the output
   logic [CH_W-1:0]       retire_ch;

@@ -100,6 +100,7 @@ module rdm_ctrl #(
   apply_state_e           state        [NUM_CH];
   logic [PAGE_CNT_W-1:0]  pend_quota   [NUM_CH];
   logic [PAGE_CNT_W-1:0]  active_quota [NUM_CH];
+  logic [PAGE_CNT_W-1:0]  limit_quota  [NUM_CH];
   logic                   late_report;
   logic                   misorder;
 
@@ -134,6 +135,7 @@ module rdm_ctrl #(
     .pend_en     (regs.pend_en),
     .pend_rate   (regs.pend_rate),
     .pend_quota  (pend_quota),
+    .limit_quota (limit_quota),
     .bank_locked (regs.bank_locked),
     .sample_count(sample_count),
     .apply_done  (regs.apply_done),
@@ -147,7 +149,7 @@ module rdm_ctrl #(
     assign regs.state[ch]        = state[ch];
     assign regs.active_quota[ch] = active_quota[ch];
     assign regs.held[ch]         = outc.held[ch];
-    assign outc.quota[ch]        = active_quota[ch];
+    assign outc.quota[ch]        = limit_quota[ch];
   end
 
   // ADMISSION
@@ -162,7 +164,7 @@ module rdm_ctrl #(
     .state       (state),
     .active_en   (regs.active_en),
     .active_rate (regs.active_rate),
-    .active_quota(active_quota),
+    .active_quota(limit_quota),
     .pend_en     (regs.pend_en),
     .pend_rate   (regs.pend_rate),
     .pend_quota  (pend_quota),

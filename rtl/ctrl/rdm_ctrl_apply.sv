@@ -39,6 +39,7 @@ module rdm_ctrl_apply #(
   output logic [NUM_CH-1:0]              pend_en,
   output rdm_pkg::rate_e                 pend_rate    [NUM_CH],
   output logic [PAGE_CNT_W-1:0]          pend_quota   [NUM_CH],
+  output logic [PAGE_CNT_W-1:0]          limit_quota  [NUM_CH],
   output logic [rdm_pkg::NUM_BANKS-1:0]  bank_locked,
   input  logic [31:0]                    sample_count,
   output logic                           apply_done,
@@ -83,6 +84,8 @@ module rdm_ctrl_apply #(
   logic [NUM_CH-1:0] flush_pending;
   logic [BANK_W-1:0] pend_bank [NUM_CH];
   logic [NUM_CH-1:0] bank_named;  // SH_CTRL written since reset
+  logic [NUM_CH-1:0] prev_en;     // old set enabled, until the marker retires
+  logic [BANK_W-1:0] prev_bank [NUM_CH];
   logic [NUM_CH-1:0] inject_here;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
@@ -129,6 +132,9 @@ module rdm_ctrl_apply #(
         pend_bank[ch]          <= '0;
         pend_quota[ch]         <= '0;
         bank_named[ch]         <= 1'b0;
+        limit_quota[ch]        <= '0;
+        prev_en[ch]            <= 1'b0;
+        prev_bank[ch]          <= '0;
         commit_low             <= '0;
       end else begin
         // command
@@ -162,16 +168,24 @@ module rdm_ctrl_apply #(
         end
 
         // marker issued: the pending set becomes active
+        // The old set's last items are still in the chain behind the marker,
+        // so its quota and its bank stay in force until the marker retires.
         if (inject_here[ch]) begin
           state[ch]        <= AP_IN_FLIGHT;
           active_en[ch]    <= pend_en[ch];
           active_rate[ch]  <= pend_rate[ch];
           active_bank[ch]  <= pend_bank[ch];
           active_quota[ch] <= pend_quota[ch];
+          limit_quota[ch]  <= (pend_quota[ch] > active_quota[ch]) ? pend_quota[ch] : active_quota[ch];
+          prev_en[ch]      <= active_en[ch];
+          prev_bank[ch]    <= active_bank[ch];
         end
 
+        // marker retired
         if (retire_valid && retire_ch == IDX_W'(ch)) begin
-          state[ch] <= AP_IDLE;
+          state[ch]       <= AP_IDLE;
+          limit_quota[ch] <= active_quota[ch];
+          prev_en[ch]     <= 1'b0;
         end
 
         // shadow words
@@ -201,6 +215,9 @@ module rdm_ctrl_apply #(
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (active_en[ch]) begin
         bank_locked[active_bank[ch]] = 1'b1;
+      end
+      if (prev_en[ch]) begin
+        bank_locked[prev_bank[ch]] = 1'b1;
       end
       if (bank_named[ch]) begin
         bank_locked[pend_bank[ch]] = 1'b1;
