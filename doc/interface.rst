@@ -217,6 +217,8 @@ Output stream
 -------------
 
 Each burst leaves as one packet: a status word, then the payload words.
+While ``m_axis_tvalid`` is low, TDATA and TUSER carry no meaning and can be
+unknown after reset. TLAST is low then.
 
 ===============  ===========================================================
 TUSER bits       meaning

@@ -216,8 +216,11 @@ Coefficient banks
 ~~~~~~~~~~~~~~~~~
 
 There are 8 banks of 64 taps. A bank named by any channel's active
-configuration (while that channel is enabled) or by any channel's shadow set
-is locked, and a host write to a locked bank is refused. Host writes to a free
+configuration (while that channel is enabled), by the configuration that an
+APPLY marker replaced (until that marker is retired), or by any channel's
+shadow set is locked, and a host write to a locked bank is refused. The old
+bank stays locked after the marker issues because the FIR still owes outputs of
+samples taken before it. Host writes to a free
 bank take FIR idle cycles. The bank a channel uses is read from its active
 configuration at every FIR output.
 
@@ -621,7 +624,7 @@ Pages: a channel's quota is one maximum burst in whole pages plus one::
    words(set) = 1 + ceil(MAX_BLOCKS·(R·C − 2) / 16)
    quota(set) = ceil(words / 16) + 1         (0 for a disabled set)
 
-Each channel is charged the largest of its active quota, its pending quota
+Each channel is charged the largest of its quota in force, its pending quota
 (if an apply is not finished, or for the committing channel) and the pages it
 holds now. Charging held pages keeps the pool from running dry when a quota
 shrinks while an old burst still waits in the pool. The extra page covers the
@@ -641,7 +644,10 @@ page holds the status word, which is written at CLOSE.
   the mismatch flag, saturated at 7). A new page is taken when a page fills.
 * CLOSE writes a partial last word zero-padded, then the status word, and
   queues the burst for the sink.
-* A channel may hold at most its quota of pages. An OPEN or a word that would
+* A channel may hold at most its quota in force of pages. This is the active
+  set's quota, except from the issue of an APPLY marker to its retirement,
+  when it is the larger of the old and the new set's quotas, because the old
+  set's last items are still on their way to the output. An OPEN or a word that would
   take it past its quota drops the burst whole: its pages return to the free
   list, its later items are ignored, the drop is counted, and the channel's
   next queued status word carries the dropped flag. The flag survives applies.
