@@ -880,9 +880,9 @@ module tb_chan;
 
   // BANK REUSE AFTER A FLUSH
   // Channel 0 runs at 9,600 sym/s on bank 2 and is flushed onto bank 5 at a sample that completes
-  // an FIR output. Once the marker has issued, no active or shadow set names bank 2, so control
-  // takes host writes to it. Outputs of samples before the marker must keep the taps they were
-  // computed under.
+  // an FIR output. Control keeps bank 2 locked until the marker retires, which is after the marker
+  // leaves the channelizer, so the bench writes bank 2 from the cycle the marker leaves. Outputs of
+  // samples before the marker must keep the taps they were computed under.
   task automatic case_bank_reuse_after_flush();
     start_case("bank reuse after flush", 100);
     add_event(0, 0, 1'b1, 2, 2, 30000.0, 1'b0);
@@ -892,7 +892,8 @@ module tb_chan;
       send_samples(900, spacing_for(1, 4));
       begin
         do @(posedge clk);
-        while (!(sched.inject_valid && sched.inject_ch == '0 && sample_count > 600));
+        while (!(out.valid && out.ready && out.hdr.kind == KIND_APPLY && out.hdr.ch == '0 &&
+                 sample_count > 600));
         for (int tap = 0; tap < 64; tap++) begin
           coef_write(2, tap, 131071 - 4096 * (tap % 8));
         end

@@ -836,6 +836,29 @@ task automatic case_flush_shrinks_quota();
   rd_expect(16'(RDM_DROP_COUNT), 32'd0, "DROP_COUNT");
 endtask
 
+// OLD BANK HELD UNTIL RETIREMENT
+// The channelizer still owes outputs of the old set after the marker issues, so the bank that set
+// named stays locked until the marker retires, and is free after it.
+task automatic case_bank_held_until_retire();
+  localparam int unsigned CH = 2;
+
+  write_set(CH, 1'b1, RDM_RATE_2400, 6, 4);
+  apply_and_wait(CH);
+  wr(coef_reg(6, 0), 32'h100, 1'b1, "bank of the active set");
+
+  write_set(CH, 1'b1, RDM_RATE_2400, 7, 4);
+  items_hold = 1'b1;
+  commit_expect(CH, 1'b1, 1'b1);
+  while (expect_valid[CH]) @(posedge clk);
+  wr(coef_reg(6, 1), 32'h100, 1'b1, "old bank after the marker issues, before it retires");
+  wr(coef_reg(7, 1), 32'h100, 1'b1, "bank of the new set");
+
+  items_hold = 1'b0;
+  wait_state(CH, RDM_APPLY_IDLE);
+  wr(coef_reg(6, 2), 32'h100, 1'b0, "old bank after the marker retires");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
 // SEQUENCE
 // With +case=NAME one case runs alone after the reset, otherwise the whole sequence runs.
 initial begin
@@ -850,6 +873,7 @@ initial begin
     samples_on = 1'b1;
     case (case_only)
       "flush_shrinks_quota": case_flush_shrinks_quota();
+      "bank_held_until_retire": case_bank_held_until_retire();
       default: check(1'b0, $sformatf("no case named %s", case_only));
     endcase
   end else begin
