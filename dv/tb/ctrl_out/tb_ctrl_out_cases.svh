@@ -859,6 +859,59 @@ task automatic case_bank_held_until_retire();
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 endtask
 
+// FLUSH THAT DISABLES, WITH THE LAST WORD ON A NEW PAGE
+// Every symbol of the cut burst is packed before the flush. Only the CLOSE(TRUNCATED) that the
+// framer makes from the marker comes after it, and its partial word is the first of a new page.
+task automatic case_flush_disable_close_page();
+  localparam int unsigned CH = 5;
+  int unsigned drops_before;
+  int unsigned delivered_before;
+  burst_c      burst;
+  item_t       item;
+
+  ready_percent    = 100;
+  drops_before     = drops_on[CH];
+  delivered_before = board.delivered;
+  write_set(CH, 1'b1, RDM_RATE_2400, 4, 4);
+  apply_and_wait(CH);
+
+  // 15 whole words fill the first page behind the status word, and 8 symbols start word 15.
+  burst       = new(CH);
+  burst.cause = 3;
+  item        = blank_item(CH);
+  item.item   = OITEM_OPEN;
+  items.push_back(item);
+  for (int unsigned index = 0; index < 248; index++) begin
+    item      = blank_item(CH);
+    item.item = OITEM_PAY;
+    item.bits = 2'($urandom());
+    items.push_back(item);
+    burst.symbols.push_back(item.bits);
+    burst.fades.push_back(1'b0);
+    burst.misses.push_back(1'b0);
+  end
+  wait_items_done();
+  rd_expect(ch_reg(CH, RDM_CH_QUOTA), (32'd1 << 16) | 32'(quota_of(4, 16, 16)), "one page held");
+
+  items_hold = 1'b1;
+  item       = blank_item(CH);
+  item.item  = OITEM_CLOSE;
+  item.cause = 3;
+  items.push_back(item);
+  board.close(burst);
+  write_set(CH, 1'b0, RDM_RATE_2400, 4, 4);
+  commit_expect(CH, 1'b1, 1'b1);
+  while (expect_valid[CH]) @(posedge clk);
+  items_hold = 1'b0;
+  wait_state(CH, RDM_APPLY_IDLE);
+  wait_drained();
+  board.flush_remaining();
+  check(drops_on[CH] == drops_before,
+        $sformatf("channel %0d: the truncated burst was dropped (%0d drops)", CH, drops_on[CH] - drops_before));
+  check(board.delivered - delivered_before == 1 && board.skipped == 0,
+        $sformatf("%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped));
+endtask
+
 // SEQUENCE
 // With +case=NAME one case runs alone after the reset, otherwise the whole sequence runs.
 initial begin
@@ -873,6 +926,7 @@ initial begin
     samples_on = 1'b1;
     case (case_only)
       "flush_shrinks_quota": case_flush_shrinks_quota();
+      "flush_disable_close_page": case_flush_disable_close_page();
       "bank_held_until_retire": case_bank_held_until_retire();
       default: check(1'b0, $sformatf("no case named %s", case_only));
     endcase
