@@ -201,8 +201,8 @@ Points settled here
 * The survivor word holds the fade tag (36 bits).
 * A PAY item takes the stamp of its BLOCK job.
 * An APPLY marker leaves with item and payload fields zero.
-* The deinterleaver word is read as I in [13:7], Q in [6:0] and the fade tag
-  in [14], valid exactly two cycles after the address.
+* The deinterleaver word is read as the fade tag in [15], I in [14:8] and Q
+  in [7:1], valid exactly two cycles after the address.
 * ``overflow`` means a job offered while the job queue is full.
 
 Verification
