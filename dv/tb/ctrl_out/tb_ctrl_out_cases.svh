@@ -777,31 +777,178 @@ task automatic case_reset_in_traffic();
   check(drops_seen == 1 && !m_axis_tvalid, "burst on a disabled channel after reset");
 endtask
 
+// FLUSH THAT SHRINKS THE QUOTA
+// A burst cut by a flush still has payload on its way to the output unit after its marker has
+// issued. The sink is live and both sets are admitted, so the burst must leave whole as TRUNCATED
+// whatever quota the new set brings.
+task automatic case_flush_shrinks_quota();
+  localparam int unsigned CH = 6;
+  int unsigned drops_before;
+  int unsigned delivered_before;
+  burst_c      burst;
+  item_t       item;
+
+  ready_percent    = 100;
+  drops_before     = drops_on[CH];
+  delivered_before = board.delivered;
+  write_set(CH, 1'b1, RDM_RATE_2400, 3, 32);
+  apply_and_wait(CH);
+  rd_expect(ch_reg(CH, RDM_CH_QUOTA), 32'(quota_of(32, 16, 16)), "QUOTA of the long set");
+
+  // The first 300 symbols reach the output unit before the flush, which fills two pages.
+  burst       = new(CH);
+  burst.cause = 3;
+  item        = blank_item(CH);
+  item.item   = OITEM_OPEN;
+  items.push_back(item);
+  for (int unsigned index = 0; index < 600; index++) begin
+    item      = blank_item(CH);
+    item.item = OITEM_PAY;
+    item.bits = 2'($urandom());
+    items.push_back(item);
+    burst.symbols.push_back(item.bits);
+    burst.fades.push_back(1'b0);
+    burst.misses.push_back(1'b0);
+    if (index == 299) begin
+      wait_items_done();
+      items_hold = 1'b1;
+    end
+  end
+  item       = blank_item(CH);
+  item.item  = OITEM_CLOSE;
+  item.cause = 3;
+  items.push_back(item);
+  board.close(burst);
+  rd_expect(ch_reg(CH, RDM_CH_QUOTA), (32'd2 << 16) | 32'(quota_of(32, 16, 16)), "two pages held");
+
+  // The new set needs two pages, one block of 4 by 4.
+  write_set(CH, 1'b1, RDM_RATE_2400, 3, 1, 4, 4, 8, 2);
+  commit_expect(CH, 1'b1, 1'b1);
+  while (expect_valid[CH]) @(posedge clk);
+  items_hold = 1'b0;
+  wait_state(CH, RDM_APPLY_IDLE);
+  wait_drained();
+  board.flush_remaining();
+  check(drops_on[CH] == drops_before,
+        $sformatf("channel %0d: the truncated burst was dropped (%0d drops)", CH, drops_on[CH] - drops_before));
+  check(board.delivered - delivered_before == 1 && board.skipped == 0,
+        $sformatf("%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped));
+  rd_expect(16'(RDM_DROP_COUNT), 32'd0, "DROP_COUNT");
+endtask
+
+// OLD BANK HELD UNTIL RETIREMENT
+// The channelizer still owes outputs of the old set after the marker issues, so the bank that set
+// named stays locked until the marker retires, and is free after it.
+task automatic case_bank_held_until_retire();
+  localparam int unsigned CH = 2;
+
+  write_set(CH, 1'b1, RDM_RATE_2400, 6, 4);
+  apply_and_wait(CH);
+  wr(coef_reg(6, 0), 32'h100, 1'b1, "bank of the active set");
+
+  write_set(CH, 1'b1, RDM_RATE_2400, 7, 4);
+  items_hold = 1'b1;
+  commit_expect(CH, 1'b1, 1'b1);
+  while (expect_valid[CH]) @(posedge clk);
+  wr(coef_reg(6, 1), 32'h100, 1'b1, "old bank after the marker issues, before it retires");
+  wr(coef_reg(7, 1), 32'h100, 1'b1, "bank of the new set");
+
+  items_hold = 1'b0;
+  wait_state(CH, RDM_APPLY_IDLE);
+  wr(coef_reg(6, 2), 32'h100, 1'b0, "old bank after the marker retires");
+  wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
+endtask
+
+// FLUSH THAT DISABLES, WITH THE LAST WORD ON A NEW PAGE
+// Every symbol of the cut burst is packed before the flush. Only the CLOSE(TRUNCATED) that the
+// framer makes from the marker comes after it, and its partial word is the first of a new page.
+task automatic case_flush_disable_close_page();
+  localparam int unsigned CH = 5;
+  int unsigned drops_before;
+  int unsigned delivered_before;
+  burst_c      burst;
+  item_t       item;
+
+  ready_percent    = 100;
+  drops_before     = drops_on[CH];
+  delivered_before = board.delivered;
+  write_set(CH, 1'b1, RDM_RATE_2400, 4, 4);
+  apply_and_wait(CH);
+
+  // 15 whole words fill the first page behind the status word, and 8 symbols start word 15.
+  burst       = new(CH);
+  burst.cause = 3;
+  item        = blank_item(CH);
+  item.item   = OITEM_OPEN;
+  items.push_back(item);
+  for (int unsigned index = 0; index < 248; index++) begin
+    item      = blank_item(CH);
+    item.item = OITEM_PAY;
+    item.bits = 2'($urandom());
+    items.push_back(item);
+    burst.symbols.push_back(item.bits);
+    burst.fades.push_back(1'b0);
+    burst.misses.push_back(1'b0);
+  end
+  wait_items_done();
+  rd_expect(ch_reg(CH, RDM_CH_QUOTA), (32'd1 << 16) | 32'(quota_of(4, 16, 16)), "one page held");
+
+  items_hold = 1'b1;
+  item       = blank_item(CH);
+  item.item  = OITEM_CLOSE;
+  item.cause = 3;
+  items.push_back(item);
+  board.close(burst);
+  write_set(CH, 1'b0, RDM_RATE_2400, 4, 4);
+  commit_expect(CH, 1'b1, 1'b1);
+  while (expect_valid[CH]) @(posedge clk);
+  items_hold = 1'b0;
+  wait_state(CH, RDM_APPLY_IDLE);
+  wait_drained();
+  board.flush_remaining();
+  check(drops_on[CH] == drops_before,
+        $sformatf("channel %0d: the truncated burst was dropped (%0d drops)", CH, drops_on[CH] - drops_before));
+  check(board.delivered - delivered_before == 1 && board.skipped == 0,
+        $sformatf("%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped));
+endtask
+
 // SEQUENCE
+// With +case=NAME one case runs alone after the reset, otherwise the whole sequence runs.
 initial begin
   int unsigned run_seed;
+  string       case_only;
   if (!$value$plusargs("seed=%d", run_seed)) begin
     run_seed = 1;
   end
   void'($urandom(run_seed));
   do_reset(5);
-  case_first_cycle_coef();
-  case_reset_values();
-  case_apb_errors();
-  samples_on = 1'b1;
-  case_admission();
-  case_bank_locks();
-  case_apply_paths();
-  case_report_races();
-  case_live_sink(60, 60);
-  case_live_sink(40, 100);
-  case_stall();
-  case_counters();
-  case_stalled_alarms();
-  case_events_every_cycle(3000);
-  case_close_every_cycle(300);
-  case_irq();
-  case_reset_in_traffic();
+  if ($value$plusargs("case=%s", case_only)) begin
+    samples_on = 1'b1;
+    case (case_only)
+      "flush_shrinks_quota": case_flush_shrinks_quota();
+      "flush_disable_close_page": case_flush_disable_close_page();
+      "bank_held_until_retire": case_bank_held_until_retire();
+      default: check(1'b0, $sformatf("no case named %s", case_only));
+    endcase
+  end else begin
+    case_first_cycle_coef();
+    case_reset_values();
+    case_apb_errors();
+    samples_on = 1'b1;
+    case_admission();
+    case_bank_locks();
+    case_apply_paths();
+    case_report_races();
+    case_live_sink(60, 60);
+    case_live_sink(40, 100);
+    case_stall();
+    case_counters();
+    case_stalled_alarms();
+    case_events_every_cycle(3000);
+    case_close_every_cycle(300);
+    case_irq();
+    case_reset_in_traffic();
+  end
   check(apb_max_wait < 256, $sformatf("longest APB wait %0d cycles", apb_max_wait));
   check(loads_checked > 0, "no shadow loads checked");
   for (int unit = 0; unit < 3; unit++) begin
