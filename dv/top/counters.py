@@ -124,14 +124,16 @@ def counter_keys(channels):
         [(None, DROP_COUNT), (None, OVERRUN_COUNT)]
 
 
-def save(directory, plan, base=(), spacing_cycles=None, options=""):
+def save(directory, plan, base=(), spacing_cycles=None, options="", lead=()):
     """apb.txt in sample order with the case's own accesses after the model's at one sample,
-    and plan.json with the same order for the check."""
+    and plan.json with the same order for the check. The plan accesses whose indices are in
+    lead go ahead of every other access at their sample."""
     merged = [[s, k, a, d, e] for s, k, a, d, e in base] + plan.accesses
-    order = sorted(range(len(merged)), key=lambda n: merged[n][0])
+    shift = len(base)
+    first = {shift + n for n in lead}
+    order = sorted(range(len(merged)), key=lambda n: (merged[n][0], n not in first))
     index = {old: new for new, old in enumerate(order)}
     accesses = [merged[n] for n in order]
-    shift = len(base)
     rules = []
     for rule in plan.rules:
         moved = dict(rule)

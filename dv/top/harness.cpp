@@ -50,6 +50,9 @@ struct Options {
 struct Reset {
   uint64_t before_sample;
   unsigned cycles;
+  bool samples;   // s_axis_tvalid high in every cycle of the reset
+  bool held;      // an APB access held through the reset, which must not complete
+  Access access;
 };
 
 struct Stall {
@@ -96,9 +99,11 @@ std::vector<Access> read_accesses(const std::string& path) {
   return accesses;
 }
 
-// Lines of "before_sample cycles": rst_n is held low for that many cycles just before the
-// sample is presented.
-std::vector<Reset> read_resets(const std::string& path) {
+// Lines of "before_sample cycles [samples] [W addr data | R addr]": rst_n is held low for that
+// many cycles just before the sample is presented. With "samples" a sample is presented in
+// every cycle of the reset. An access named there starts its setup phase in the first cycle
+// of the reset and stays in its access phase until the reset ends.
+std::vector<Reset> read_resets(const std::string& path, bool& ok) {
   std::vector<Reset> resets;
   std::ifstream file(path);
   std::string line;
@@ -107,6 +112,28 @@ std::vector<Reset> read_resets(const std::string& path) {
     std::istringstream fields(line);
     Reset reset{};
     fields >> reset.before_sample >> reset.cycles;
+    std::string token;
+    while (fields >> token) {
+      if (token == "samples") {
+        reset.samples = true;
+      } else if (token == "W" || token == "R") {
+        int64_t addr = 0;
+        int64_t data = 0;
+        reset.held = true;
+        reset.access.write = token == "W";
+        fields >> addr;
+        if (reset.access.write) fields >> data;
+        reset.access.addr = static_cast<uint32_t>(addr);
+        reset.access.data = static_cast<uint32_t>(data);
+      } else {
+        std::printf("ERROR: reset line \"%s\" has an unknown field %s\n", line.c_str(), token.c_str());
+        ok = false;
+      }
+    }
+    if (reset.held && reset.cycles < 2) {
+      std::printf("ERROR: reset line \"%s\" holds an access in fewer than two cycles\n", line.c_str());
+      ok = false;
+    }
     resets.push_back(reset);
   }
   std::sort(resets.begin(), resets.end(),
@@ -181,7 +208,7 @@ class Bench {
     cycle_++;
   }
 
-  void reset(unsigned cycles) {
+  void reset(unsigned cycles, const Reset* with = nullptr) {
     top_->rst_n = 0;
     top_->s_axis_tvalid = 0;
     top_->psel = 0;
@@ -191,15 +218,28 @@ class Bench {
     top_->pprot = 0;
     in_reset_ = true;
     reset_edges_ = 0;
-    for (unsigned n = 0; n < cycles; n++) tick();
+    for (unsigned n = 0; n < cycles; n++) {
+      if (with != nullptr && with->held) {
+        if (n == 0) apb_setup(with->access);
+        top_->penable = n > 0;
+      }
+      if (with != nullptr && with->samples) {
+        top_->s_axis_tvalid = 1;
+        top_->s_axis_tdata = random_();
+      }
+      tick();
+    }
     in_reset_ = false;
     top_->rst_n = 1;
+    top_->s_axis_tvalid = 0;
+    top_->psel = 0;
+    top_->penable = 0;
   }
 
   // A reset in mid-traffic. A packet cut by it is removed from the received bursts, and the
   // bursts that follow belong to the next segment. The edge that samples rst_n high is ticked
   // here, so the caller's next inputs fall in the first cycle after reset ends.
-  void reset_in_traffic(unsigned cycles) {
+  void reset_in_traffic(const Reset& with) {
     if (open_) {
       std::printf("reset at cycle %llu cuts a burst of channel %u after %zu words\n",
                   static_cast<unsigned long long>(cycle_), open_channel_,
@@ -211,7 +251,7 @@ class Bench {
     }
     open_ = false;
     hold_pending_ = false;
-    reset(cycles);
+    reset(with.cycles, &with);
     tick();
     segment_++;
     force_toggle_ = true;
@@ -406,7 +446,9 @@ int main(int argc, char** argv) {
   // because bursts still queued at the reset are lost. The first access listed before the
   // sample of a reset shares the first cycle after reset with that sample and a TREADY change,
   // and the other accesses listed there follow the sample.
-  auto resets = read_resets(options.case_dir + "/reset.txt");
+  bool resets_ok = true;
+  auto resets = read_resets(options.case_dir + "/reset.txt", resets_ok);
+  if (!resets_ok) return 1;
   auto stalls = read_stalls(options.case_dir + "/stall.txt", options.spacing);
 
   Bench bench(options, context.get());
@@ -440,7 +482,7 @@ int main(int argc, char** argv) {
     bool after_reset = false;
     while (next_reset < resets.size() && resets[next_reset].before_sample <= k) {
       while (bench.cycle() < next_sample_cycle) bench.tick();
-      bench.reset_in_traffic(resets[next_reset++].cycles);
+      bench.reset_in_traffic(resets[next_reset++]);
       after_reset = true;
     }
     if (after_reset && k < samples.size()) {
