@@ -90,7 +90,8 @@ elab: $(ELAB_RESULTS)
 
 # TESTS
 # A bench lives in dv/tb/NAME with files.f and top module tb_NAME. Its optional test.cfg sets
-# seeds, plusargs, dut (the module the simulator starts from a random state) and timeout.
+# seeds, plusargs, plusargs_SEED (added for that seed only), dut (the module the simulator starts
+# from a random state) and timeout.
 TESTS    ?= $(notdir $(patsubst %/files.f,%,$(wildcard dv/tb/*/files.f)))
 SIMS     ?= verilator sim
 cfg       = $(shell sed -n 's/^$(2) *= *//p' dv/tb/$(1)/test.cfg 2>/dev/null)
@@ -115,10 +116,10 @@ $(foreach t,$(TESTS),$(eval $(call build_rules,$(t))))
 define test_rules
 $(RESULTS)/test/$(1)/verilator.$(2).result: $(BUILD)/test/$(1)/verilator.stamp FORCE
 	@$(CHECK) $$@ test/$(1)/verilator/$(2) $(call timeout,$(1)) "TEST PASSED" -- sh -c \
-	  'grep -qx ok $$< && exec $(BUILD)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(2)) $(call BENCH_SEED_FLAGS,$(2)) $(call cfg,$(1),plusargs)'
+	  'grep -qx ok $$< && exec $(BUILD)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(2)) $(call BENCH_SEED_FLAGS,$(2)) $(call cfg,$(1),plusargs) $(call cfg,$(1),plusargs_$(2))'
 $(RESULTS)/test/$(1)/sim.$(2).result: FORCE
 	@$(CHECK) $$@ test/$(1)/sim/$(2) $(call timeout,$(1)) "TEST PASSED" -- \
-	  $(call sim_run,dv/tb/$(1)/files.f,tb_$(1),$(2),$(or $(call cfg,$(1),dut),rdm_$(1)),$(call BENCH_SEED_FLAGS,$(2)) $(call cfg,$(1),plusargs))
+	  $(call sim_run,dv/tb/$(1)/files.f,tb_$(1),$(2),$(or $(call cfg,$(1),dut),rdm_$(1)),$(call BENCH_SEED_FLAGS,$(2)) $(call cfg,$(1),plusargs) $(call cfg,$(1),plusargs_$(2)))
 endef
 $(foreach t,$(TESTS),$(foreach s,$(call seeds,$(t)),$(eval $(call test_rules,$(t),$(s)))))
 
