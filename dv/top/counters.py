@@ -867,6 +867,13 @@ def check(directory, log_path):
                           % (where, got[0], rule["mask"], rule["value"]))
         elif kind == "nonzero" and got[0] == 0:
             errors.append("%s: address 0x%x reads 0" % (where, accesses[reads[0]][2]))
+        elif kind == "one_of" and got[0] not in rule["values"]:
+            errors.append("%s: address 0x%x reads %d, expected one of %s"
+                          % (where, accesses[reads[0]][2], got[0], rule["values"]))
+        elif kind == "offset" and got[1] - got[0] != rule["value"]:
+            errors.append("%s: addresses 0x%x and 0x%x read %d and %d, expected a difference "
+                          "of %d" % (where, accesses[reads[0]][2], accesses[reads[1]][2],
+                                     got[0], got[1], rule["value"]))
         elif kind == "pin" and logged[reads[0]][5] != rule["value"]:
             errors.append("%s: irq is %d, the case was built for %d"
                           % (where, logged[reads[0]][5], rule["value"]))

@@ -254,7 +254,7 @@ def registers(rng, build, directory):
 # ACCESSES DURING AND RIGHT AFTER RESETS
 
 def first_access(rng, build, directory):
-    """Four resets, each inside a burst of channel 2, with an access held through the reset
+    """Five resets, each inside a burst of channel 2, with an access held through the reset
     and another in the first cycle after it.
 
     Held through the resets: a COMMIT of channel 3, whose shadow set enables it; a write to
@@ -262,7 +262,9 @@ def first_access(rng, build, directory):
     keep an effect of a write across a reset, so the writes go to taps and shadow words
     that are read back after it. In the first cycle after each reset: a write of IRQ_ENABLE,
     a write of another tap, a read of SAMPLE_COUNT (zero, because the sample of that cycle
-    is counted two cycles after it is presented) and a refused COMMAND.
+    is counted two cycles after it is presented), a refused COMMAND and an accepted COMMIT
+    of a disabled set. That commit takes n_c 0 or 1, as PREADY comes in the first cycle of
+    its access phase or later, and its marker restarts the channel at n_c + 1.
     """
     scenario = Scenario(rng, ebn0_db=25.0)
     cs = scenario.channel_set(2, 9600, 40000.0, -20.0, rows=4, cols=4, post_len=12,
@@ -270,10 +272,10 @@ def first_access(rng, build, directory):
     spare = scenario.channel_set(3, 9600, -40000.0, -20.0)
     spare = variant(spare, bank=0)
     length = 12000
-    resets = [length * n for n in range(1, 5)]
+    resets = [length * n for n in range(1, 6)]
     starts = [0] + resets
     for first in starts:
-        commit = first + (300 if first else 0)
+        commit = first + (0 if not first else 1100 if first == starts[-1] else 300)
         scenario.command(2, commit, "COMMIT", cs)
         scenario.burst(2, cs, first + 1500, blocks=1)
         if first != starts[-1]:
@@ -307,6 +309,9 @@ def first_access(rng, build, directory):
     plan.write(length + 600, coefficient(FREE_BANK, 5), tap_before)
     freq_before = 0x12345678
     plan.write(2 * length + 600, channel_reg(4, "SH_FREQ"), freq_before)
+    idle = shadow.from_channel_set(variant(cs, enable=False))
+    for index, word in enumerate(shadow.to_words(idle)):
+        plan.write(4 * length + 600, channel_reg(6, "SH_CTRL") + 4 * index, word)
 
     lines = []
     # 1: a COMMIT held, IRQ_ENABLE written first
@@ -346,6 +351,19 @@ def first_access(rng, build, directory):
     plan.status(sample, 0, pin=0)
     plan.read(sample, reg("SAMPLE_COUNT"), 1)
     plan.read(sample, reg("IRQ_ENABLE"), 0)
+
+    # 5: a COMMIT of a disabled set first, read back before channel 2 is committed again
+    sample = resets[4]
+    lines.append(reset_line(sample, 4))
+    first_in(sample, "W", reg("COMMAND"), 6 | reg("COMMAND_COMMIT"))
+    later = sample + 1050
+    plan.read(later, channel_reg(6, "CH_STATE"), 0)
+    plan.read(later, reg("APPLY_BUSY_LO"), 0)
+    plan.status(later, IRQ_APPLY_DONE, pin=0)
+    stamp = plan.log(later, channel_reg(6, "CH_COMMIT_STAMP"))
+    plan.rule("one_of", read=stamp, values=[0, 1])
+    plan.rule("offset", reads=[stamp, plan.log(later, channel_reg(6, "CH_RESTART_STAMP"))],
+              value=1)
 
     write_resets(directory, lines)
     save(directory, plan, base, spacing(scenario, build), lead=lead)
