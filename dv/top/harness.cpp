@@ -45,6 +45,7 @@ struct Options {
   std::string log;             // file for every APB access and the irq pin, empty for none
   unsigned max_errors = 20;    // error lines printed
   int cuts = -1;               // packets a reset must cut, -1 for any number
+  bool whole_segments = false; // every burst of a segment before a reset must have left
 };
 
 struct Reset {
@@ -417,6 +418,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("+log=")) options.log = v;
     if (const char* v = value("+max_errors=")) options.max_errors = std::atoi(v);
     if (const char* v = value("+cuts=")) options.cuts = std::atoi(v);
+    if (const char* v = value("+segments=")) options.whole_segments = std::string(v) == "whole";
   }
   return options;
 }
@@ -443,9 +445,10 @@ int main(int argc, char** argv) {
   // A reset splits the run into segments. The last segment is compared exactly, and the
   // bursts of segment s before it with expected_C_s.txt: each delivered burst must equal the
   // model's burst in the same place, and only a tail of the model's list may be missing,
-  // because bursts still queued at the reset are lost. The first access listed before the
-  // sample of a reset shares the first cycle after reset with that sample and a TREADY change,
-  // and the other accesses listed there follow the sample.
+  // because bursts still queued at the reset are lost. With +segments=whole the case leaves
+  // time for every burst closed before a reset to drain, and no tail may be missing. The first
+  // access listed before the sample of a reset shares the first cycle after reset with that
+  // sample and a TREADY change, and the other accesses listed there follow the sample.
   bool resets_ok = true;
   auto resets = read_resets(options.case_dir + "/reset.txt", resets_ok);
   if (!resets_ok) return 1;
@@ -541,8 +544,9 @@ int main(int argc, char** argv) {
   unsigned channels_checked = 0;
   for (unsigned channel = 0; channel < 64; channel++) {
     for (unsigned segment = 0; segment <= last_segment; segment++) {
-      bool exact = segment == last_segment;
-      std::string name = "/expected_" + std::to_string(channel) + (exact ? "" : "_" + std::to_string(segment)) + ".txt";
+      bool last = segment == last_segment;
+      bool exact = last || options.whole_segments;
+      std::string name = "/expected_" + std::to_string(channel) + (last ? "" : "_" + std::to_string(segment)) + ".txt";
       bool found = false;
       auto expected = read_expected(options.case_dir + name, found);
       std::vector<Burst> got;
@@ -558,7 +562,7 @@ int main(int argc, char** argv) {
         }
         continue;
       }
-      if (exact) channels_checked++;
+      if (last) channels_checked++;
       bool count_bad = exact ? got.size() != expected.size() : got.size() > expected.size();
       if (count_bad) {
         if (errors++ < options.max_errors)
@@ -591,7 +595,7 @@ int main(int argc, char** argv) {
         }
         if (bad) bad_bursts++;
       }
-      if (bad_bursts != 0 || count_bad || !exact) {
+      if (bad_bursts != 0 || count_bad || !last) {
         std::printf("%s: %zu bursts delivered of %zu, %u differ, %u of %u compared words differ\n", where.c_str(),
                     got.size(), expected.size(), bad_bursts, bad_words, total_words);
       }

@@ -24,6 +24,7 @@ from scenarios import (BANKS, ScenarioError, case_rng, commands_of, expect_cause
 SHADOW_WORDS = 12
 FREE_BANK = 7          # named by no set of these cases, so never locked
 REFUSED_CHANNEL = 63   # above NUM_CH in both builds
+WHOLE = "+segments=whole"  # every burst closed before a reset has drained by then
 
 
 def coefficient(bank, tap):
@@ -69,8 +70,9 @@ def write_resets(directory, lines):
 def split(directory, scenario, cuts, keep_counters):
     """Host setup and model runs of each segment between resets.
 
-    The segments before the last reset return their runs for the prefix rule, and the last
-    one is written as an ordinary case. keep_counters keeps the model's closing counter
+    The segments before the last reset return their runs, and the last one is written as an
+    ordinary case. Every burst of an earlier segment must close SETTLE samples before its
+    reset, so that it has left by then. keep_counters keeps the model's closing counter
     reads of the last segment.
     """
     total = len(scenario.samples)
@@ -86,9 +88,12 @@ def split(directory, scenario, cuts, keep_counters):
             base += [(s + first, kind, addr, data, error) for s, kind, addr, data, error in tail]
         else:
             base += host_setup(part, first)
-            earlier.append({ch: channel_rx.run(part.samples, commands_of(part, ch), BANKS,
-                                               channel=ch)
-                            for ch in sorted(scenario.channels)})
+            runs = {ch: channel_rx.run(part.samples, commands_of(part, ch), BANKS, channel=ch)
+                    for ch in sorted(scenario.channels)}
+            if any(stamp > last - first - SETTLE for run in runs.values()
+                   for stamp in run.close_stamps):
+                raise ScenarioError("a burst closes too close to the reset at %d to drain" % last)
+            earlier.append(runs)
     write_lines(os.path.join(directory, "samples.txt"), "I Q", scenario.samples)
     return base, earlier, results
 
@@ -248,7 +253,7 @@ def registers(rng, build, directory):
     for sample in behind:
         plan.quiet_reads(sample)
         plan.counters(sample, model, keys)
-    save(directory, plan, base, spacing(scenario, build), lead=[first])
+    save(directory, plan, base, spacing(scenario, build), WHOLE, lead=[first])
 
 
 # ACCESSES DURING AND RIGHT AFTER RESETS
@@ -366,7 +371,7 @@ def first_access(rng, build, directory):
               value=1)
 
     write_resets(directory, lines)
-    save(directory, plan, base, spacing(scenario, build), lead=lead)
+    save(directory, plan, base, spacing(scenario, build), WHOLE, lead=lead)
 
 
 CASES = {
