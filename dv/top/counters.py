@@ -676,7 +676,8 @@ def reset_traffic(rng, build, directory):
     """Counts before a reset, zero right after it, and counts of the next segment only.
 
     Both channels are inside a burst on the air at the reset, and are configured again after
-    it. The bursts delivered before the reset are compared by the harness's prefix rule.
+    it. Every burst closed before the reset has left by then, so the harness compares that
+    segment whole.
     """
     scenario = Scenario(rng, ebn0_db=25.0)
     centres = frequency_plan([9600, 4800])
@@ -709,7 +710,7 @@ def reset_traffic(rng, build, directory):
     traced = model_run(segment(scenario, reset, total), 3, trace=True)
     scenario.command(3, reset + block_end_stamp(traced, 1, 1, 4, 8) + 2, "FLUSH", b)
 
-    # segment after the reset as an ordinary case, the one before it for the prefix rule
+    # segment after the reset as an ordinary case, the one before it compared whole
     before = segment(scenario, 0, reset)
     after = segment(scenario, reset, total)
     results = write_top(directory, after, BANKS)
@@ -719,6 +720,8 @@ def reset_traffic(rng, build, directory):
     expect_causes(results, {1: [NORMAL, LOST, NORMAL], 3: [NORMAL, TRUNCATED]})
     if not all(result.open_at_end for result in earlier.values()):
         raise ScenarioError("a channel is not inside a burst at the reset")
+    if any(stamp > reset - SETTLE for result in earlier.values() for stamp in result.close_stamps):
+        raise ScenarioError("a burst closes too close to the reset to drain")
     if not earlier[1].onset_stamps or not results[1].onset_stamps:
         raise ScenarioError("channel 1 has no fade onset on one side of the reset")
     for ch, result in earlier.items():
@@ -772,7 +775,7 @@ def reset_traffic(rng, build, directory):
             plan.clear(sample, model, key, data)
     if clears:
         raise ScenarioError("%d clears found no count to clear" % len(clears))
-    save(directory, plan, base, spacing(scenario, build))
+    save(directory, plan, base, spacing(scenario, build), "+segments=whole")
 
 
 @dataclasses.dataclass
