@@ -823,6 +823,9 @@ def check(directory, log_path):
         with open(log_path) as log:
             logged = [[int(v) if n != 1 else v for n, v in enumerate(line.split())]
                       for line in log if line.strip()]
+    # accesses that a reset cut, with whether each completed as rst_n fell
+    cut = [line[4] for line in logged if line[1] == "C"]
+    logged = [line for line in logged if line[1] != "C"]
     errors = []
     if len(logged) != len(accesses):
         errors.append("the log holds %d accesses of %d" % (len(logged), len(accesses)))
@@ -877,6 +880,14 @@ def check(directory, log_path):
             errors.append("%s: addresses 0x%x and 0x%x read %d and %d, expected a difference "
                           "of %d" % (where, accesses[reads[0]][2], accesses[reads[1]][2],
                                      got[0], got[1], rule["value"]))
+        elif kind == "cut" and rule["cut"] >= len(cut):
+            errors.append("%s: the log holds %d cut accesses, the rule names number %d"
+                          % (where, len(cut), rule["cut"]))
+        elif kind == "cut" and got[0] != rule["values"][cut[rule["cut"]]]:
+            errors.append("%s: address 0x%x reads 0x%x, expected 0x%x after a cut access that %s"
+                          % (where, accesses[reads[0]][2], got[0],
+                             rule["values"][cut[rule["cut"]]],
+                             "completed" if cut[rule["cut"]] else "did not complete"))
         elif kind == "pin" and logged[reads[0]][5] != rule["value"]:
             errors.append("%s: irq is %d, the case was built for %d"
                           % (where, logged[reads[0]][5], rule["value"]))

@@ -53,6 +53,7 @@ struct Reset {
   unsigned cycles;
   bool samples;   // s_axis_tvalid high in every cycle of the reset
   bool held;      // an APB access held through the reset, which must not complete
+  bool cut;       // the held access starts its setup phase in the cycle before the reset
   Access access;
 };
 
@@ -100,10 +101,12 @@ std::vector<Access> read_accesses(const std::string& path) {
   return accesses;
 }
 
-// Lines of "before_sample cycles [samples] [W addr data | R addr]": rst_n is held low for that
-// many cycles just before the sample is presented. With "samples" a sample is presented in
+// Lines of "before_sample cycles [samples] [cut] [W addr data | R addr]": rst_n is held low for
+// that many cycles just before the sample is presented. With "samples" a sample is presented in
 // every cycle of the reset. An access named there starts its setup phase in the first cycle
-// of the reset and stays in its access phase until the reset ends.
+// of the reset and stays in its access phase until the reset ends. With "cut" its setup phase
+// comes in the cycle before the reset instead, and its access phase meets the edge that first
+// samples rst_n low. PREADY may still be high at that edge, which completes the access.
 std::vector<Reset> read_resets(const std::string& path, bool& ok) {
   std::vector<Reset> resets;
   std::ifstream file(path);
@@ -117,6 +120,8 @@ std::vector<Reset> read_resets(const std::string& path, bool& ok) {
     while (fields >> token) {
       if (token == "samples") {
         reset.samples = true;
+      } else if (token == "cut") {
+        reset.cut = true;
       } else if (token == "W" || token == "R") {
         int64_t addr = 0;
         int64_t data = 0;
@@ -131,8 +136,8 @@ std::vector<Reset> read_resets(const std::string& path, bool& ok) {
         ok = false;
       }
     }
-    if (reset.held && reset.cycles < 2) {
-      std::printf("ERROR: reset line \"%s\" holds an access in fewer than two cycles\n", line.c_str());
+    if ((reset.held && reset.cycles < 2) || (reset.cut && !reset.held)) {
+      std::printf("ERROR: reset line \"%s\" holds no access or one in fewer than two cycles\n", line.c_str());
       ok = false;
     }
     resets.push_back(reset);
@@ -217,18 +222,32 @@ class Bench {
     top_->pwrite = 0;
     top_->pstrb = 0xF;
     top_->pprot = 0;
+    bool cut = with != nullptr && with->cut;
+    cut_completed_ = false;
+    if (cut) {
+      top_->rst_n = 1;
+      apb_setup(with->access);
+      tick();
+      top_->rst_n = 0;
+    }
     in_reset_ = true;
     reset_edges_ = 0;
     for (unsigned n = 0; n < cycles; n++) {
-      if (with != nullptr && with->held) {
-        if (n == 0) apb_setup(with->access);
-        top_->penable = n > 0;
+      if (with != nullptr && with->held && !cut_completed_) {
+        if (n == 0 && !cut) apb_setup(with->access);
+        top_->penable = cut || n > 0;
+        top_->eval();
+        if (cut && n == 0 && top_->pready) cut_completed_ = true;
       }
       if (with != nullptr && with->samples) {
         top_->s_axis_tvalid = 1;
         top_->s_axis_tdata = random_();
       }
       tick();
+      if (cut_completed_) {
+        top_->psel = 0;
+        top_->penable = 0;
+      }
     }
     in_reset_ = false;
     top_->rst_n = 1;
@@ -313,6 +332,7 @@ class Bench {
   unsigned protocol_errors() const { return protocol_errors_; }
   bool irq() const { return top_->irq; }
   bool access_irq() const { return access_irq_; }
+  bool cut_completed() const { return cut_completed_; }
 
  private:
   void drive_ready() {
@@ -397,6 +417,7 @@ class Bench {
   uint32_t held_user_ = 0;
   unsigned protocol_errors_ = 0;
   bool access_irq_ = false;   // irq in the cycle PREADY was high
+  bool cut_completed_ = false; // the access that a reset cut completed at its first edge
 };
 
 Options parse(int argc, char** argv) {
@@ -485,8 +506,17 @@ int main(int argc, char** argv) {
     bool after_reset = false;
     while (next_reset < resets.size() && resets[next_reset].before_sample <= k) {
       while (bench.cycle() < next_sample_cycle) bench.tick();
-      bench.reset_in_traffic(resets[next_reset++]);
+      const Reset& reset = resets[next_reset++];
+      bench.reset_in_traffic(reset);
       after_reset = true;
+      if (reset.cut) {
+        std::printf("reset before sample %llu: the access to 0x%04x it cut %s\n",
+                    static_cast<unsigned long long>(reset.before_sample), reset.access.addr,
+                    bench.cut_completed() ? "completed as rst_n fell" : "did not complete");
+        if (log.is_open())
+          log << reset.before_sample << " C " << reset.access.addr << " " << reset.access.data << " "
+              << bench.cut_completed() << " 0\n";
+      }
     }
     if (after_reset && k < samples.size()) {
       // FIRST CYCLE AFTER RESET

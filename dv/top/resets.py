@@ -53,9 +53,10 @@ def reset_value_reads(plan, sample, num_ch, skip=()):
             plan.read(sample, reg(name), reg(name + "_RESET"))
 
 
-def reset_line(sample, cycles, samples=False, held=None):
+def reset_line(sample, cycles, samples=False, held=None, cut=False):
     """A reset.txt line; held is ("W", addr, data) or ("R", addr)."""
-    fields = [str(sample), str(cycles)] + (["samples"] if samples else [])
+    fields = ([str(sample), str(cycles)] + (["samples"] if samples else [])
+              + (["cut"] if cut else []))
     if held is not None:
         fields += [held[0]] + [str(v & 0xFFFFFFFF) for v in held[1:]]
     return " ".join(fields)
@@ -63,7 +64,7 @@ def reset_line(sample, cycles, samples=False, held=None):
 
 def write_resets(directory, lines):
     with open(os.path.join(directory, "reset.txt"), "w") as out:
-        out.write("# before_sample cycles [samples] [W addr data | R addr]\n")
+        out.write("# before_sample cycles [samples] [cut] [W addr data | R addr]\n")
         out.write("".join(line + "\n" for line in lines))
 
 
@@ -259,7 +260,7 @@ def registers(rng, build, directory):
 # ACCESSES DURING AND RIGHT AFTER RESETS
 
 def first_access(rng, build, directory):
-    """Five resets, each inside a burst of channel 2, with an access held through the reset
+    """Seven resets, each inside a burst of channel 2, with an access held through the reset
     and another in the first cycle after it.
 
     Held through the resets: a COMMIT of channel 3, whose shadow set enables it; a write to
@@ -270,6 +271,10 @@ def first_access(rng, build, directory):
     is counted two cycles after it is presented), a refused COMMAND and an accepted COMMIT
     of a disabled set. That commit takes n_c 0 or 1, as PREADY comes in the first cycle of
     its access phase or later, and its marker restarts the channel at n_c + 1.
+
+    The last two resets cut a tap write and a shadow write in their access phase. Each
+    either completed at the edge that first sampled rst_n low or changed nothing, and the
+    first access after the reset reads the word back.
     """
     scenario = Scenario(rng, ebn0_db=25.0)
     cs = scenario.channel_set(2, 9600, 40000.0, -20.0, rows=4, cols=4, post_len=12,
@@ -277,10 +282,10 @@ def first_access(rng, build, directory):
     spare = scenario.channel_set(3, 9600, -40000.0, -20.0)
     spare = variant(spare, bank=0)
     length = 12000
-    resets = [length * n for n in range(1, 6)]
+    resets = [length * n for n in range(1, 8)]
     starts = [0] + resets
     for first in starts:
-        commit = first + (0 if not first else 1100 if first == starts[-1] else 300)
+        commit = first + (0 if not first else 1100 if first == resets[4] else 300)
         scenario.command(2, commit, "COMMIT", cs)
         scenario.burst(2, cs, first + 1500, blocks=1)
         if first != starts[-1]:
@@ -299,12 +304,15 @@ def first_access(rng, build, directory):
     plan = Plan(build)
     lead = []
 
-    def first_in(sample, kind, address, value, error=0):
+    def first_in(sample, kind, address, value=0, error=0):
         if kind == "W":
             plan.write(sample, address, value, error)
+        elif kind == "L":
+            plan.log(sample, address)
         else:
             plan.read(sample, address, value, error)
         lead.append(len(plan.accesses) - 1)
+        return len(plan.accesses) - 1
 
     spare_words = shadow.to_words(shadow.from_channel_set(spare))
     spare_base = channel_reg(3, "SH_CTRL")
@@ -314,6 +322,8 @@ def first_access(rng, build, directory):
     plan.write(length + 600, coefficient(FREE_BANK, 5), tap_before)
     freq_before = 0x12345678
     plan.write(2 * length + 600, channel_reg(4, "SH_FREQ"), freq_before)
+    cut_tap_before = 0x1C3C3
+    plan.write(4 * length + 600, coefficient(FREE_BANK, 9), cut_tap_before)
     idle = shadow.from_channel_set(variant(cs, enable=False))
     for index, word in enumerate(shadow.to_words(idle)):
         plan.write(4 * length + 600, channel_reg(6, "SH_CTRL") + 4 * index, word)
@@ -369,6 +379,15 @@ def first_access(rng, build, directory):
     plan.rule("one_of", read=stamp, values=[0, 1])
     plan.rule("offset", reads=[stamp, plan.log(later, channel_reg(6, "CH_RESTART_STAMP"))],
               value=1)
+
+    # 6 and 7: a tap write and a shadow write cut by the reset, read back first
+    cuts = [(coefficient(FREE_BANK, 9), cut_tap_before, 0x2A55A, tap_read),
+            (channel_reg(4, "SH_FREQ"), freq_before, 0x0F1E2D3C, lambda v: v & 0xFFFFFFFF)]
+    for number, (address, before, after, seen) in enumerate(cuts):
+        sample = resets[5 + number]
+        lines.append(reset_line(sample, 4, cut=True, held=("W", address, after)))
+        plan.rule("cut", read=first_in(sample, "L", address), cut=number,
+                  values=[seen(before) & 0xFFFFFFFF, seen(after) & 0xFFFFFFFF])
 
     write_resets(directory, lines)
     save(directory, plan, base, spacing(scenario, build), WHOLE, lead=lead)
