@@ -25,7 +25,7 @@ $(COV_DIR)/results/test/$(1)/verilator.$(2).result: $(COV_DIR)/test/$(1)/verilat
 	@rm -f $(COV_DIR)/test/$(1)/coverage_$(2).dat
 	@$(CHECK) $$@ test/$(1)/verilator/$(2) $(call timeout,$(1)) "TEST PASSED" -- sh -c \
 	  'grep -qx ok $$< && exec $(COV_DIR)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(2)) $(call BENCH_SEED_FLAGS,$(2)) \
-	   $(call cfg,$(1),plusargs) +verilator+coverage+file+$(COV_DIR)/test/$(1)/coverage_$(2).dat'
+	   $(call cfg,$(1),plusargs) $(call cfg,$(1),plusargs_$(2)) +verilator+coverage+file+$(COV_DIR)/test/$(1)/coverage_$(2).dat'
 endef
 $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(eval $(call cov_test_rules,$(t),$(s)))))
 
