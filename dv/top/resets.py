@@ -21,7 +21,6 @@ from reconfig import host_setup, segment  # noqa: E402
 from scenarios import (BANKS, ScenarioError, case_rng, commands_of, expect_causes,  # noqa: E402
                        freeze, frequency_plan, read_accesses, spacing, variant)
 
-SHADOW_WORDS = 12
 FREE_BANK = 7          # named by no set of these cases, so never locked
 REFUSED_CHANNEL = 63   # above NUM_CH in both builds
 WHOLE = "+segments=whole"  # every burst closed before a reset has drained by then
@@ -99,7 +98,7 @@ def split(directory, scenario, cuts, keep_counters):
     return base, earlier, results
 
 
-def write_prefix(directory, index, ch, bursts):
+def write_segment(directory, index, ch, bursts):
     write_lines(os.path.join(directory, "expected_%d_%d.txt" % (ch, index)), "tdata tuser tlast",
                 [row for n, burst in enumerate(bursts)
                  for row in ([None] if n else []) + list(burst)])
@@ -171,9 +170,8 @@ def registers(rng, build, directory):
 
     quotas = {1: shadow.quota(shadow.from_channel_set(short)),
               b: shadow.quota(shadow.from_channel_set(long_))}
-    closed = {ch: run for ch, run in before.items()}
     early = {}
-    for ch, run in closed.items():
+    for ch, run in before.items():
         keep = [n for n, stamp in enumerate(run.open_stamps) if stamp < release]
         early[ch] = channel_rx.Result(bursts=[run.bursts[n] for n in keep],
                                       open_stamps=[run.open_stamps[n] for n in keep],
@@ -182,7 +180,7 @@ def registers(rng, build, directory):
     if dropped != {1: {2}, b: set()}:
         raise ScenarioError("the stall drops %r, built for channel 1 burst 2" % dropped)
     for ch, run in before.items():
-        write_prefix(directory, 0, ch, drop_bursts(run.bursts, dropped[ch]))
+        write_segment(directory, 0, ch, drop_bursts(run.bursts, dropped[ch]))
 
     model = Counters()
     for ch in (1, b):
@@ -298,7 +296,7 @@ def first_access(rng, build, directory):
     for index, runs in enumerate(earlier):
         if not runs[2].open_at_end or len(runs[2].bursts) != 1:
             raise ScenarioError("segment %d does not end inside its second burst" % index)
-        write_prefix(directory, index, 2, runs[2].bursts)
+        write_segment(directory, index, 2, runs[2].bursts)
     expect_causes(results, {2: [NORMAL, NORMAL]})
 
     plan = Plan(build)
