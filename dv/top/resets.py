@@ -270,6 +270,9 @@ def first_access(rng, build, directory):
     of a disabled set. That commit takes n_c 0 or 1, as PREADY comes in the first cycle of
     its access phase or later, and its marker restarts the channel at n_c + 1.
 
+    The sink is stalled across the second reset from before the burst ahead of it closes,
+    so that burst is still queued at the reset, is lost, and must not leave after it.
+
     The last two resets cut a tap write and a shadow write in their access phase. Each
     either completed at the edge that first sampled rst_n low or changed nothing, and the
     first access after the reset reads the word back.
@@ -293,10 +296,16 @@ def first_access(rng, build, directory):
     freeze(scenario)
 
     base, earlier, results = split(directory, scenario, resets, keep_counters=True)
+    # the sink stalls across the second reset with the burst before it still queued
+    lost = 1
+    stall_from = resets[lost - 1] + earlier[lost][2].close_stamps[0] - 600
+    with open(os.path.join(directory, "stall.txt"), "w") as stalls:
+        stalls.write("# from_sample length\n%d %ds\n"
+                     % (stall_from, resets[lost] + 200 - stall_from))
     for index, runs in enumerate(earlier):
         if not runs[2].open_at_end or len(runs[2].bursts) != 1:
             raise ScenarioError("segment %d does not end inside its second burst" % index)
-        write_segment(directory, index, 2, runs[2].bursts)
+        write_segment(directory, index, 2, [] if index == lost else runs[2].bursts)
     expect_causes(results, {2: [NORMAL, NORMAL]})
 
     plan = Plan(build)
