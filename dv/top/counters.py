@@ -124,14 +124,16 @@ def counter_keys(channels):
         [(None, DROP_COUNT), (None, OVERRUN_COUNT)]
 
 
-def save(directory, plan, base=(), spacing_cycles=None, options=""):
+def save(directory, plan, base=(), spacing_cycles=None, options="", lead=()):
     """apb.txt in sample order with the case's own accesses after the model's at one sample,
-    and plan.json with the same order for the check."""
+    and plan.json with the same order for the check. The plan accesses whose indices are in
+    lead go ahead of every other access at their sample."""
     merged = [[s, k, a, d, e] for s, k, a, d, e in base] + plan.accesses
-    order = sorted(range(len(merged)), key=lambda n: merged[n][0])
+    shift = len(base)
+    first = {shift + n for n in lead}
+    order = sorted(range(len(merged)), key=lambda n: (merged[n][0], n not in first))
     index = {old: new for new, old in enumerate(order)}
     accesses = [merged[n] for n in order]
-    shift = len(base)
     rules = []
     for rule in plan.rules:
         moved = dict(rule)
@@ -674,7 +676,8 @@ def reset_traffic(rng, build, directory):
     """Counts before a reset, zero right after it, and counts of the next segment only.
 
     Both channels are inside a burst on the air at the reset, and are configured again after
-    it. The bursts delivered before the reset are compared by the harness's prefix rule.
+    it. Every burst closed before the reset has left by then, so the harness compares that
+    segment whole.
     """
     scenario = Scenario(rng, ebn0_db=25.0)
     centres = frequency_plan([9600, 4800])
@@ -707,7 +710,7 @@ def reset_traffic(rng, build, directory):
     traced = model_run(segment(scenario, reset, total), 3, trace=True)
     scenario.command(3, reset + block_end_stamp(traced, 1, 1, 4, 8) + 2, "FLUSH", b)
 
-    # segment after the reset as an ordinary case, the one before it for the prefix rule
+    # segment after the reset as an ordinary case, the one before it compared whole
     before = segment(scenario, 0, reset)
     after = segment(scenario, reset, total)
     results = write_top(directory, after, BANKS)
@@ -717,6 +720,8 @@ def reset_traffic(rng, build, directory):
     expect_causes(results, {1: [NORMAL, LOST, NORMAL], 3: [NORMAL, TRUNCATED]})
     if not all(result.open_at_end for result in earlier.values()):
         raise ScenarioError("a channel is not inside a burst at the reset")
+    if any(stamp > reset - SETTLE for result in earlier.values() for stamp in result.close_stamps):
+        raise ScenarioError("a burst closes too close to the reset to drain")
     if not earlier[1].onset_stamps or not results[1].onset_stamps:
         raise ScenarioError("channel 1 has no fade onset on one side of the reset")
     for ch, result in earlier.items():
@@ -770,7 +775,7 @@ def reset_traffic(rng, build, directory):
             plan.clear(sample, model, key, data)
     if clears:
         raise ScenarioError("%d clears found no count to clear" % len(clears))
-    save(directory, plan, base, spacing(scenario, build))
+    save(directory, plan, base, spacing(scenario, build), "+segments=whole")
 
 
 @dataclasses.dataclass
@@ -818,6 +823,9 @@ def check(directory, log_path):
         with open(log_path) as log:
             logged = [[int(v) if n != 1 else v for n, v in enumerate(line.split())]
                       for line in log if line.strip()]
+    # accesses that a reset cut, with whether each completed as rst_n fell
+    cut = [line[4] for line in logged if line[1] == "C"]
+    logged = [line for line in logged if line[1] != "C"]
     errors = []
     if len(logged) != len(accesses):
         errors.append("the log holds %d accesses of %d" % (len(logged), len(accesses)))
@@ -865,6 +873,21 @@ def check(directory, log_path):
                           % (where, got[0], rule["mask"], rule["value"]))
         elif kind == "nonzero" and got[0] == 0:
             errors.append("%s: address 0x%x reads 0" % (where, accesses[reads[0]][2]))
+        elif kind == "one_of" and got[0] not in rule["values"]:
+            errors.append("%s: address 0x%x reads %d, expected one of %s"
+                          % (where, accesses[reads[0]][2], got[0], rule["values"]))
+        elif kind == "offset" and got[1] - got[0] != rule["value"]:
+            errors.append("%s: addresses 0x%x and 0x%x read %d and %d, expected a difference "
+                          "of %d" % (where, accesses[reads[0]][2], accesses[reads[1]][2],
+                                     got[0], got[1], rule["value"]))
+        elif kind == "cut" and rule["cut"] >= len(cut):
+            errors.append("%s: the log holds %d cut accesses, the rule names number %d"
+                          % (where, len(cut), rule["cut"]))
+        elif kind == "cut" and got[0] != rule["values"][cut[rule["cut"]]]:
+            errors.append("%s: address 0x%x reads 0x%x, expected 0x%x after a cut access that %s"
+                          % (where, accesses[reads[0]][2], got[0],
+                             rule["values"][cut[rule["cut"]]],
+                             "completed" if cut[rule["cut"]] else "did not complete"))
         elif kind == "pin" and logged[reads[0]][5] != rule["value"]:
             errors.append("%s: irq is %d, the case was built for %d"
                           % (where, logged[reads[0]][5], rule["value"]))

@@ -45,11 +45,16 @@ struct Options {
   std::string log;             // file for every APB access and the irq pin, empty for none
   unsigned max_errors = 20;    // error lines printed
   int cuts = -1;               // packets a reset must cut, -1 for any number
+  bool whole_segments = false; // every burst of a segment before a reset must have left
 };
 
 struct Reset {
   uint64_t before_sample;
   unsigned cycles;
+  bool samples;   // s_axis_tvalid high in every cycle of the reset
+  bool held;      // an APB access held through the reset, which must not complete
+  bool cut;       // the held access starts its setup phase in the cycle before the reset
+  Access access;
 };
 
 struct Stall {
@@ -96,9 +101,13 @@ std::vector<Access> read_accesses(const std::string& path) {
   return accesses;
 }
 
-// Lines of "before_sample cycles": rst_n is held low for that many cycles just before the
-// sample is presented.
-std::vector<Reset> read_resets(const std::string& path) {
+// Lines of "before_sample cycles [samples] [cut] [W addr data | R addr]": rst_n is held low for
+// that many cycles just before the sample is presented. With "samples" a sample is presented in
+// every cycle of the reset. An access named there starts its setup phase in the first cycle
+// of the reset and stays in its access phase until the reset ends. With "cut" its setup phase
+// comes in the cycle before the reset instead, and its access phase meets the edge that first
+// samples rst_n low. PREADY may still be high at that edge, which completes the access.
+std::vector<Reset> read_resets(const std::string& path, bool& ok) {
   std::vector<Reset> resets;
   std::ifstream file(path);
   std::string line;
@@ -107,6 +116,30 @@ std::vector<Reset> read_resets(const std::string& path) {
     std::istringstream fields(line);
     Reset reset{};
     fields >> reset.before_sample >> reset.cycles;
+    std::string token;
+    while (fields >> token) {
+      if (token == "samples") {
+        reset.samples = true;
+      } else if (token == "cut") {
+        reset.cut = true;
+      } else if (token == "W" || token == "R") {
+        int64_t addr = 0;
+        int64_t data = 0;
+        reset.held = true;
+        reset.access.write = token == "W";
+        fields >> addr;
+        if (reset.access.write) fields >> data;
+        reset.access.addr = static_cast<uint32_t>(addr);
+        reset.access.data = static_cast<uint32_t>(data);
+      } else {
+        std::printf("ERROR: reset line \"%s\" has an unknown field %s\n", line.c_str(), token.c_str());
+        ok = false;
+      }
+    }
+    if ((reset.held && reset.cycles < 2) || (reset.cut && !reset.held)) {
+      std::printf("ERROR: reset line \"%s\" holds no access or one in fewer than two cycles\n", line.c_str());
+      ok = false;
+    }
     resets.push_back(reset);
   }
   std::sort(resets.begin(), resets.end(),
@@ -181,7 +214,7 @@ class Bench {
     cycle_++;
   }
 
-  void reset(unsigned cycles) {
+  void reset(unsigned cycles, const Reset* with = nullptr) {
     top_->rst_n = 0;
     top_->s_axis_tvalid = 0;
     top_->psel = 0;
@@ -189,17 +222,44 @@ class Bench {
     top_->pwrite = 0;
     top_->pstrb = 0xF;
     top_->pprot = 0;
+    bool cut = with != nullptr && with->cut;
+    cut_completed_ = false;
+    if (cut) {
+      top_->rst_n = 1;
+      apb_setup(with->access);
+      tick();
+      top_->rst_n = 0;
+    }
     in_reset_ = true;
     reset_edges_ = 0;
-    for (unsigned n = 0; n < cycles; n++) tick();
+    for (unsigned n = 0; n < cycles; n++) {
+      if (with != nullptr && with->held && !cut_completed_) {
+        if (n == 0 && !cut) apb_setup(with->access);
+        top_->penable = cut || n > 0;
+        top_->eval();
+        if (cut && n == 0 && top_->pready) cut_completed_ = true;
+      }
+      if (with != nullptr && with->samples) {
+        top_->s_axis_tvalid = 1;
+        top_->s_axis_tdata = random_();
+      }
+      tick();
+      if (cut_completed_) {
+        top_->psel = 0;
+        top_->penable = 0;
+      }
+    }
     in_reset_ = false;
     top_->rst_n = 1;
+    top_->s_axis_tvalid = 0;
+    top_->psel = 0;
+    top_->penable = 0;
   }
 
   // A reset in mid-traffic. A packet cut by it is removed from the received bursts, and the
   // bursts that follow belong to the next segment. The edge that samples rst_n high is ticked
   // here, so the caller's next inputs fall in the first cycle after reset ends.
-  void reset_in_traffic(unsigned cycles) {
+  void reset_in_traffic(const Reset& with) {
     if (open_) {
       std::printf("reset at cycle %llu cuts a burst of channel %u after %zu words\n",
                   static_cast<unsigned long long>(cycle_), open_channel_,
@@ -211,7 +271,7 @@ class Bench {
     }
     open_ = false;
     hold_pending_ = false;
-    reset(cycles);
+    reset(with.cycles, &with);
     tick();
     segment_++;
     force_toggle_ = true;
@@ -272,6 +332,7 @@ class Bench {
   unsigned protocol_errors() const { return protocol_errors_; }
   bool irq() const { return top_->irq; }
   bool access_irq() const { return access_irq_; }
+  bool cut_completed() const { return cut_completed_; }
 
  private:
   void drive_ready() {
@@ -356,6 +417,7 @@ class Bench {
   uint32_t held_user_ = 0;
   unsigned protocol_errors_ = 0;
   bool access_irq_ = false;   // irq in the cycle PREADY was high
+  bool cut_completed_ = false; // the access that a reset cut completed at its first edge
 };
 
 Options parse(int argc, char** argv) {
@@ -377,6 +439,7 @@ Options parse(int argc, char** argv) {
     if (const char* v = value("+log=")) options.log = v;
     if (const char* v = value("+max_errors=")) options.max_errors = std::atoi(v);
     if (const char* v = value("+cuts=")) options.cuts = std::atoi(v);
+    if (const char* v = value("+segments=")) options.whole_segments = std::string(v) == "whole";
   }
   return options;
 }
@@ -403,10 +466,13 @@ int main(int argc, char** argv) {
   // A reset splits the run into segments. The last segment is compared exactly, and the
   // bursts of segment s before it with expected_C_s.txt: each delivered burst must equal the
   // model's burst in the same place, and only a tail of the model's list may be missing,
-  // because bursts still queued at the reset are lost. The first access listed before the
-  // sample of a reset shares the first cycle after reset with that sample and a TREADY change,
-  // and the other accesses listed there follow the sample.
-  auto resets = read_resets(options.case_dir + "/reset.txt");
+  // because bursts still queued at the reset are lost. With +segments=whole the case leaves
+  // time for every burst closed before a reset to drain, and no tail may be missing. The first
+  // access listed before the sample of a reset shares the first cycle after reset with that
+  // sample and a TREADY change, and the other accesses listed there follow the sample.
+  bool resets_ok = true;
+  auto resets = read_resets(options.case_dir + "/reset.txt", resets_ok);
+  if (!resets_ok) return 1;
   auto stalls = read_stalls(options.case_dir + "/stall.txt", options.spacing);
 
   Bench bench(options, context.get());
@@ -440,8 +506,17 @@ int main(int argc, char** argv) {
     bool after_reset = false;
     while (next_reset < resets.size() && resets[next_reset].before_sample <= k) {
       while (bench.cycle() < next_sample_cycle) bench.tick();
-      bench.reset_in_traffic(resets[next_reset++].cycles);
+      const Reset& reset = resets[next_reset++];
+      bench.reset_in_traffic(reset);
       after_reset = true;
+      if (reset.cut) {
+        std::printf("reset before sample %llu: the access to 0x%04x it cut %s\n",
+                    static_cast<unsigned long long>(reset.before_sample), reset.access.addr,
+                    bench.cut_completed() ? "completed as rst_n fell" : "did not complete");
+        if (log.is_open())
+          log << reset.before_sample << " C " << reset.access.addr << " " << reset.access.data << " "
+              << bench.cut_completed() << " 0\n";
+      }
     }
     if (after_reset && k < samples.size()) {
       // FIRST CYCLE AFTER RESET
@@ -499,8 +574,9 @@ int main(int argc, char** argv) {
   unsigned channels_checked = 0;
   for (unsigned channel = 0; channel < 64; channel++) {
     for (unsigned segment = 0; segment <= last_segment; segment++) {
-      bool exact = segment == last_segment;
-      std::string name = "/expected_" + std::to_string(channel) + (exact ? "" : "_" + std::to_string(segment)) + ".txt";
+      bool last = segment == last_segment;
+      bool exact = last || options.whole_segments;
+      std::string name = "/expected_" + std::to_string(channel) + (last ? "" : "_" + std::to_string(segment)) + ".txt";
       bool found = false;
       auto expected = read_expected(options.case_dir + name, found);
       std::vector<Burst> got;
@@ -516,7 +592,7 @@ int main(int argc, char** argv) {
         }
         continue;
       }
-      if (exact) channels_checked++;
+      if (last) channels_checked++;
       bool count_bad = exact ? got.size() != expected.size() : got.size() > expected.size();
       if (count_bad) {
         if (errors++ < options.max_errors)
@@ -549,7 +625,7 @@ int main(int argc, char** argv) {
         }
         if (bad) bad_bursts++;
       }
-      if (bad_bursts != 0 || count_bad || !exact) {
+      if (bad_bursts != 0 || count_bad || !last) {
         std::printf("%s: %zu bursts delivered of %zu, %u differ, %u of %u compared words differ\n", where.c_str(),
                     got.size(), expected.size(), bad_bursts, bad_words, total_words);
       }
