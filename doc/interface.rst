@@ -42,8 +42,10 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk``. While it is low every
 channel is disabled and idle, every queue is empty, status and counters are
 zero, ``pready``, ``m_axis_tvalid`` and ``irq`` are low, and input samples are
-ignored. The cycle after ``rst_n`` is sampled high, the block takes an APB
-access, an input sample and a TREADY change normally. RAM contents (shadow
+ignored. An APB access that has not completed when ``rst_n`` is sampled low
+never completes and changes nothing. The cycle after ``rst_n`` is sampled
+high, the block takes an APB access, an input sample and a TREADY change
+normally. RAM contents (shadow
 store, coefficients, contexts, pool) are not reset. Nothing depends on them
 until the host writes them, and every channel context is cleared by the APPLY
 marker that enables it.
