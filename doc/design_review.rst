@@ -181,3 +181,49 @@ Second review
        at that rate.
      - ``review_slow_sink``: TREADY at 25%, long bursts on two channels,
        no drop
+
+Review of the RTL
+-----------------
+
+Before release the RTL was read against the specification and the interface
+document by a reviewer who had not written it. Each fault had to be shown by
+a failing case, and each case below failed on the RTL before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - T1
+     - A FLUSH that shrinks or disables a channel's quota while a burst is
+       open. The cut burst's last items reach the output after the marker
+       issues, are checked against the new quota, and the burst is dropped
+       although the sink is live. After a COMMIT that shrinks the quota the
+       same can happen, depending on the other channels' decoder backlog.
+     - serious
+     - The quota in force is the larger of the old and new quotas from marker
+       issue to retirement, and admission charges it (specification, Output
+       and Admission).
+     - ``ctrl_out`` cases ``flush_shrinks_quota`` and
+       ``flush_disable_close_page``
+   * - T2
+     - Control unlocks the old coefficient bank when the marker issues, while
+       the FIR still owes outputs of samples taken before it. A host write to
+       that bank then changes old-set outputs.
+     - serious
+     - The old bank stays locked until the marker retires (specification,
+       Coefficient banks).
+     - ``ctrl_out`` case ``bank_held_until_retire``; ``chan`` case
+       ``bank_reuse_after_flush``, writing the old bank once the marker has
+       left the channelizer
+   * - T3
+     - TDATA and TUSER are unknown after reset while TVALID is low, and
+       TUSER[7] stays high after a burst while TLAST is low.
+     - minor
+     - None in the RTL. AXI4-Stream lets a sink ignore them while TVALID is
+       low, and the interface document now says so.
+     - gate-level reset test (``make gate``) checks the control outputs only

@@ -39,13 +39,22 @@ Features and tests
      - jobs, causes and park reports against an independent reference
    * - Viterbi decoder, erasures, quality
      - ``dec``
-     - decoder items against the model for every R and C limit
+     - decoder items against the model for every R and C limit, with a
+       stalling sink on seed 2
    * - output pool, quotas, drops, status word, AXI4-Stream
      - ``ctrl_out``
-     - bursts against the testbench scoreboard under random and stalled TREADY
+     - bursts against the testbench scoreboard under random and stalled TREADY,
+       and on their own the flushes that shrink or disable the quota of a cut
+       burst (``flush_shrinks_quota``, ``flush_disable_close_page``)
    * - APB, shadow set, apply handshake, admission, bank locks, counters, irq
      - ``ctrl_out``
-     - register behaviour and apply timing against the interface document
+     - register behaviour and apply timing against the interface document, and
+       on its own the old bank held from marker issue to retirement
+       (``bank_held_until_retire``)
+   * - coefficient bank left by a flush
+     - ``chan`` case ``bank_reuse_after_flush``
+     - old-set FIR outputs keep their taps when the old bank is written from
+       the cycle the marker leaves the channelizer
    * - end to end, one channel at each rate, both builds
      - ``top_single_*``
      - every burst bit-exact against the model with random TREADY
@@ -136,6 +145,27 @@ isolation_near_*           host activity inside every watched sync word, retunes
 =========================  ===========================================================  ==========
 
 ``make top-reconfig-long`` runs ready_full on 48 channels.
+
+Reset cases
+-----------
+
+The cases in dv/top/resets.py run in both builds in ``make test``.
+
+=====================  ==============================================================  =======
+case                   checks                                                          rows
+=====================  ==============================================================  =======
+resets_registers       every count and status register driven away from zero, then a   corners
+                       reset inside two bursts with samples presented and a shadow
+                       write held through it; every register reads its reset value,
+                       DROP_COUNT from the first cycle after reset, shadow words keep
+                       their values
+resets_first_access    seven resets inside bursts; a COMMIT, tap write, shadow write    corners
+                       and IRQ_STATUS read held through reset see PREADY low and
+                       change nothing; an IRQ_ENABLE write, tap write, SAMPLE_COUNT
+                       read, refused COMMAND and accepted COMMIT in the first cycle
+                       after reset; accesses cut by reset; a burst queued behind a
+                       stalled sink never comes out after reset
+=====================  ==============================================================  =======
 
 Review cases
 ------------
