@@ -58,5 +58,34 @@ else
   cp "$folder/base.yaml" "$folder/job.yaml"
 fi
 
+# A netlist that differs from the synthesized one beside the stages is proved in two steps: the
+# synthesized netlist against the RTL by the job above, then the netlist against the synthesized
+# one, register by register. Layout keeps the registers and their names, while the direct search
+# between the RTL and a routed netlist gave no answer within 1,800 s on some units.
+synthesized="$(dirname "$stages")/$top.v"
+rm -f "$folder/layout.yaml"
+if [ -f "$synthesized" ] && ! cmp -s "$synthesized" "$netlist"; then
+  cp "$synthesized" "$folder/in/synth.v"
+  sed -i "s#'in/net.v'#'in/synth.v'#" "$folder/job.yaml"
+  cat > "$folder/layout.yaml" <<JOB
+input_paths:
+  - ['in/synth.v']
+  - ['in/net.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$(IFS=,; echo "${lib_list[*]}")]
+registers: paired
+clock: ['clk']
+threads: ${EQ_THREADS:-2}
+budget_wall_s: ${EQ_BUDGET_S:-1800}
+report_json: 'layout_report.json'
+log_file: 'layout.log'
+trace_vcd: 'layout_diff.vcd'
+JOB
+fi
+
 cd -P "$folder"
 eqcheck --config job.yaml
+if [ -f layout.yaml ]; then
+  eqcheck --config layout.yaml
+fi
