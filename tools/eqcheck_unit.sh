@@ -63,7 +63,7 @@ fi
 # one, register by register. Layout keeps the registers and their names, while the direct search
 # between the RTL and a routed netlist gave no answer within 1,800 s on some units.
 synthesized="$(dirname "$stages")/$top.v"
-rm -f "$folder/layout.yaml"
+rm -f "$folder/layout.yaml" "$folder/layout_diff.vcd"
 if [ -f "$synthesized" ] && ! cmp -s "$synthesized" "$netlist"; then
   cp "$synthesized" "$folder/in/synth.v"
   sed -i "s#'in/net.v'#'in/synth.v'#" "$folder/job.yaml"
