@@ -144,11 +144,10 @@ and 5.3e-3 in the bit-exact one, and 1e-3 at 12.79 and 12.81 dB
 
 ### Synthesis
 
-Synthesis of the large build (`make synth`, run on this tree before the last
-change, which gates TLAST with TVALID) gives 249,999 cells, macros included,
-and an area of 13.6 mm², with a worst setup slack of +0.19 ns at the slow
-corner at 61.44 MHz and no failing endpoint. Hold is not timed by synthesis,
-and neither is the reset input (see Layout). The SRAM macros are:
+Synthesis of the large build (`make synth`) gives 252,910 cells, macros
+included, and an area of 13.6 mm², with a worst setup slack of +0.97 ns at
+the slow corner at 61.44 MHz and no failing endpoint. Hold is not timed by
+synthesis, and neither is the reset input (see Layout). The SRAM macros are:
 
 | macro | count |
 |---|---|
@@ -164,17 +163,18 @@ and neither is the reset input (see Layout). The SRAM macros are:
 | RM_IHPSG13_1P_1024x32_c2_bm_bist | 1 |
 | RM_IHPSG13_1P_256x48_c2_bm_bist | 1 |
 
-The worst paths all run from the APB address to the register read data in
-control:
+The worst paths run from the detector's Z averages to the magnitude
+registers of its phase stage, and from the radiometer's state RAM to its
+power register:
 
-| endpoint | start point | logic levels | slack (ns) |
-|---|---|---|---|
-| u_ctrl.u_regs.done_rdata[10] | paddr[9] | 30 | +0.19 |
-| u_ctrl.u_regs.done_rdata[30] | paddr[9] | 29 | +0.24 |
-| u_ctrl.u_regs.done_rdata[28] | paddr[9] | 30 | +0.26 |
+| endpoint | start point | slack (ns) |
+|---|---|---|
+| u_ddet.u_phase.zmag_i_q[39] | u_ddet.zavg_i[0] | +0.97 |
+| u_ddet.u_phase.zmag_i_q[38] | u_ddet.zavg_i[0] | +1.03 |
+| u_pwr.s3_power[31] | u_pwr.u_state_ram.rd_data[4] | +1.08 |
 
-The paths were shortened in the RTL by pipelining. The only timing exception
-is the one on the reset input, described under Layout.
+The only timing exception is the one on the reset input, described under
+Layout.
 
 ## Layout
 
@@ -205,25 +205,37 @@ from that netlist.
 `make pnr-check` (syn/check_pnr.py) reads the reports of every unit and fails
 on a missing figure, an unrouted net or a wiring fault, a router DRC
 violation, or a negative worst setup or hold slack at either corner. Slacks
-are after extraction of the routed layout. `make pnr-eq` proves each routed
-netlist equal to the unit's RTL. Each unit was laid out on three cores
-(`PNR_CORES=3`) in 20 to 40 minutes, and none stopped at global routing.
+are after extraction of the routed layout. Each unit was laid out on three
+cores (`PNR_CORES=3`) in 20 to 40 minutes, and none stopped at global
+routing. Every unit was laid out from the RTL of this release; for the units
+laid out before the last RTL changes elsewhere, synthesis of the present RTL
+gives a netlist identical to the one laid out.
 
-| unit | channels | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence | RTL of |
-|---|---|---|---|---|---|---|---|---|---|---|
-| rdm_ddet | 48 | 13,656 | 1,415 | +2.430 | +0.331 | +2.687 | +0.143 | 0 | proved | f229505 |
-| rdm_dec | 48 | 16,413 | 1,417 | +2.487 | +0.375 | +2.712 | +0.109 | 0 | no answer in 1,800 s | 81f73e1 |
-| rdm_tim | 48 | 26,047 | 1,420 | +1.332 | +0.418 | +2.229 | +0.160 | 0 | not run | f229505 |
-| rdm_pwr | 48 | 25,853 | 1,202 | +1.678 | +0.328 | +2.377 | +0.185 | 0 | no answer in 1,800 s | 81f73e1 |
-| rdm_frm | 48 | 25,217 | 3,722 | +0.695 | +0.156 | +1.947 | +0.057 | 0 | no answer in 1,800 s | 81f73e1 |
-| rdm_out | 48 | 31,746 | 2,625 | +3.703 | +0.350 | +6.965 | +0.139 | 0 | not run | 95b0637, changed since |
-| rdm_chan | 32 | 37,048 | 2,604 | +5.478 | +0.309 | +7.794 | +0.128 | 0 | not finished | 95b0637 |
-| rdm_ctrl | 8 | 33,970 | 1,336 | +1.786 | +0.391 | +2.417 | +0.163 | 0 | not finished | f229505 |
+| unit | channels | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| rdm_ddet | 48 | 13,656 | 1,415 | +2.430 | +0.331 | +2.687 | +0.143 | 0 | proved |
+| rdm_dec | 48 | 16,413 | 1,417 | +2.487 | +0.375 | +2.712 | +0.109 | 0 | proved |
+| rdm_tim | 48 | 26,047 | 1,420 | +1.332 | +0.418 | +2.229 | +0.160 | 0 | proved |
+| rdm_pwr | 48 | 25,853 | 1,202 | +1.678 | +0.328 | +2.377 | +0.185 | 0 | proved |
+| rdm_frm | 48 | 25,217 | 3,722 | +0.695 | +0.156 | +1.947 | +0.057 | 0 | proved |
+| rdm_out | 48 | 31,817 | 2,624 | +3.538 | +0.397 | +7.038 | +0.111 | 0 | proved |
+| rdm_chan | 32 | 37,048 | 2,604 | +5.478 | +0.309 | +7.794 | +0.128 | 0 | proved |
+| rdm_ctrl | 8 | 34,500 | 1,347 | +1.596 | +0.352 | +2.330 | +0.171 | 0 | proved |
 
-Slacks are in ns. Every unit has every net routed and no wiring fault. The
-last column gives the commit whose RTL was laid out. The RTL of rdm_out has
-changed since, and its layout on this tree has not been run. An equivalence
-that is not finished was stopped before the checker's budget ran out.
+Slacks are in ns, and every unit has every net routed and no wiring fault
+(`make pnr-check`, 48 of 48 checks pass). Cells are those of the unit's
+synthesized netlist.
+
+`make pnr-eq` proves each routed netlist equal to the unit's RTL, in two
+steps: the synthesized netlist against the RTL, then the routed netlist
+against the synthesized one register by register. All eight units are
+proved, each in under a minute. Every proof starts both designs from two
+cycles of reset. Seven units also let an x of the RTL take any value. The
+x comes from flop RAMs read at the word being written and from per-channel
+arrays read past the last channel; that none of them reaches a port is
+argued from the RTL and asserted in simulation, not proved by the checker
+(tools/README.rst gives the argument unit by unit). rdm_ddet needs neither
+setting.
 
 ## Known issues
 
@@ -254,11 +266,19 @@ in dv/known_issues.txt. The other open points are these.
   of interference (doc/test_conditions.rst). The Doppler and adjacent-channel
   review cases check the weak channel against the model only, not against
   the transmitted bits.
-- Equivalence of the routed netlists is proved for rdm_ddet only (see
-  Layout). Only the router's DRC was run, not KLayout DRC or LVS, and the
-  SRAM power grid gives 96 PDN-0110 warnings where a Metal5 stripe only
-  grazes the end of a Metal4 bar. rdm_out has not been laid out again since
-  its RTL changed.
+- The equivalence proofs of seven units let an x of the RTL take any value.
+  That none of these x reaches a port rests on bound assertions and on
+  reading the RTL, not on the checker (see Layout). Only the router's DRC was
+  run, not KLayout DRC or LVS, and the SRAM power grid gives 96 PDN-0110
+  warnings where a Metal5 stripe only grazes the end of a Metal4 bar.
+- Points of the RTL rules that a reading of the RTL found and that are not
+  changed in this release: the units' overflow flags reach control as flat
+  wires (`unit_overflow`) rather than through an interface; some register
+  and context fields are cut by literal bit positions (rdm_ctrl_regs,
+  rdm_ctrl_apply, rdm_frm_load, rdm_tim_pkg); the link RAM of the output
+  pool and the output burst queue feed multiplexers before a register; the
+  Farrow interpolator adds a product in the stage that forms it; and the RTL
+  files use two indentation styles for ports.
 - Not built as cover points: every APB error case, a park with `present`
   low after a commit inside a sync word, and sample spacing exactly at
   S_min.
@@ -271,18 +291,21 @@ in dv/known_issues.txt. The other open points are these.
 - The formal proofs run at four channels. The time from a marker to its
   retirement depends on the queues behind the channel and is not bounded by
   a proof.
-- Weak spots of the tests: the decoder bench never runs with a stalled sink
-  in CI, so the traceback's stall branches are not taken; a reset in the
-  middle of an APB access is not tested; the harness's rule across a reset
-  cannot tell a burst lost to the reset from one the design should have
-  delivered before it; `reconfig_flush_at_park` at n_p + 1 assumes that the
-  park report takes more than one sample spacing to reach control, which the
-  specification does not state; the wrap of the 32-bit counters and a
-  DROP_COUNT cleared by reset are not exercised; INTERNAL_OVERFLOW cannot be
-  provoked legally from the ports, so its interrupt is tested in the control
-  testbench only; the `ctrl_out` scoreboard matches a delivered burst to the
-  first equal closed burst of its channel, so its cases avoid dropping some
-  of many equal short bursts.
+- Weak spots of the tests: the harness's rule across a reset cannot tell a
+  burst lost to the reset from one the design should have delivered before
+  it in `reconfig_reset_traffic`, which cuts a packet with one of its resets
+  (the other reset cases require every burst closed before a reset to be
+  delivered); `reconfig_flush_at_park` at n_p + 1 assumes that the park
+  report takes more than one sample spacing to reach control, which the
+  specification does not state; the wrap of the 32-bit counters is not
+  exercised, because it needs about 7e10 cycles and the specification gives
+  no way to preset a counter; INTERNAL_OVERFLOW cannot be provoked legally
+  from the ports, so its interrupt is tested in the control testbench only;
+  the `ctrl_out` scoreboard matches a delivered burst to the first equal
+  closed burst of its channel, so its cases avoid dropping some of many
+  equal short bursts; the 0.3 dB fixed-point bound is measured only by
+  `make target-fixed`, outside CI; the reset cases are not in the coverage
+  runs, which take the `top_*` and `review_*` cases.
 - `bash .ci/run` took 55 minutes on 8 cores shared with other jobs (load
   average 10 to 20), against the aim of half an hour. The top-level cases
   run twice, once in `make test` and once in the coverage builds, and make
