@@ -218,11 +218,11 @@ Coefficient banks
 There are 8 banks of 64 taps. A bank named by any channel's active
 configuration (while that channel is enabled), by the configuration that an
 APPLY marker replaced (until that marker is retired), or by any channel's
-shadow set whose SH_CTRL word has been written since reset is locked, and a host write to a locked bank is refused. The old
-bank stays locked after the marker issues because the FIR still owes outputs of
-samples taken before it. Host writes to a free
-bank take FIR idle cycles. The bank a channel uses is read from its active
-configuration at every FIR output.
+shadow set whose SH_CTRL word has been written since reset is locked, and a
+host write to a locked bank is refused. The old bank stays locked after the
+marker issues because the FIR still owes outputs of samples taken before it.
+Host writes to a free bank take FIR idle cycles. The bank a channel uses is
+read from its active configuration at every FIR output.
 
 Input overrun
 ~~~~~~~~~~~~~
