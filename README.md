@@ -268,9 +268,16 @@ in dv/known_issues.txt. The other open points are these.
   the transmitted bits.
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
-  reading the RTL, not on the checker (see Layout). Only the router's DRC was
-  run, not KLayout DRC or LVS, and the SRAM power grid gives 96 PDN-0110
-  warnings where a Metal5 stripe only grazes the end of a Metal4 bar.
+  reading the RTL, not on the checker (see Layout).
+- `make pnr` checks the router's DRC only. The kit's KLayout DRC, run by hand
+  on rdm_ddet's GDS without its extra rules, gives 42 violations, all of them
+  minimum metal density (M2.j to M5.j, TM1.c, TM2.c, M2Fil.h to M5Fil.h),
+  because the layouts have no metal fill. LVS was not run, and KLayout DRC
+  was not run on the other units.
+- The SRAM power grid gives PDN-0110 warnings (96 in the earlier layouts,
+  242 in rdm_out) where a Metal5 stripe overlaps the end of a macro's Metal4
+  bar by only 0.12 µm. The power grid check of rdm_out finds VDD and VSS
+  fully connected; the other units' grids were not checked that way.
 - Points of the RTL rules that a reading of the RTL found and that are not
   changed in this release: the units' overflow flags reach control as flat
   wires (`unit_overflow`) rather than through an interface; some register
