@@ -274,8 +274,7 @@ in dv/known_issues.txt. The other open points are these.
   minimum metal density (M2.j to M5.j, TM1.c, TM2.c, M2Fil.h to M5Fil.h),
   because the layouts have no metal fill. LVS was not run, and KLayout DRC
   was not run on the other units.
-- The SRAM power grid gives PDN-0110 warnings (96 in the earlier layouts,
-  242 in rdm_out) where a Metal5 stripe overlaps the end of a macro's Metal4
+- The SRAM power grid gives PDN-0110 warnings (242 in rdm_out) where a Metal5 stripe overlaps the end of a macro's Metal4
   bar by only 0.12 µm. The power grid check of rdm_out finds VDD and VSS
   fully connected; the other units' grids were not checked that way.
 - Points of the RTL rules that a reading of the RTL found and that are not
