@@ -634,10 +634,9 @@ class RunView:
             return UNKNOWN
         return shadow.quota(active)
 
-    def irq_value(self, segment, t, cleared=False):
-        """IRQ_STATUS before sample t, or just after a clear at t."""
-        clears = [c for c in self.irq_clears.get(segment.index, [])
-                  if c[0] < t or cleared and c[0] == t]
+    def irq_value(self, segment, t):
+        """IRQ_STATUS before sample t, after the clears made so far."""
+        clears = [c for c in self.irq_clears.get(segment.index, []) if c[0] <= t]
         value = 0
         windows = []
         for host in self.hosts[segment.index].values():
@@ -739,7 +738,7 @@ def global_accesses(rng, views, segments, build, banks, protected, claimed, tota
                         both(t, "W", IRQ_STATUS, [mask, mask])
                         for view in views:
                             view.irq_clears.setdefault(segment.index, []).append((t, mask))
-                    both(t, "R", IRQ_STATUS, [view.irq_value(segment, t, cleared) for view in views])
+                    both(t, "R", IRQ_STATUS, [view.irq_value(segment, t) for view in views])
                 elif kind == "irq_enable":
                     value = int(rng.integers(0, 1 << 32))
                     both(t, "W", IRQ_ENABLE, [value, value])
