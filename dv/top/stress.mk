@@ -40,7 +40,7 @@ endef
 $(foreach b,$(BUILDS),$(foreach s,$(STRESS_SEEDS),$(eval $(call stress_rules,ci,$(b),$(s),600))))
 $(foreach b,$(BUILDS),$(foreach s,$(STRESS_LONG_SEEDS),$(eval $(call stress_rules,long,$(b),$(s),3600))))
 
-stress_results = $(foreach b,$(BUILDS),$(foreach s,$(2),$(foreach r,base touch same,$(RESULTS)/test/stress_$(1)_$(b)_s$(s)_$(r).result)))
+stress_results = $(foreach s,$(2),$(foreach b,$(BUILDS),$(foreach r,base touch same,$(RESULTS)/test/stress_$(1)_$(b)_s$(s)_$(r).result)))
 STRESS_RESULTS      := $(call stress_results,ci,$(STRESS_SEEDS))
 STRESS_LONG_RESULTS := $(call stress_results,long,$(STRESS_LONG_SEEDS))
 TEST_RESULTS        += $(STRESS_RESULTS)
