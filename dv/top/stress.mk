@@ -1,7 +1,8 @@
 # Random reconfiguration soak on rdm_top. Each seed of a build is drawn once into two runs on
 # the same samples: base, and touch, where only channel A's host activity is drawn again. Each
 # run is compared with the model by the harness, then its dump and access log are checked,
-# and the other channels must deliver the same bursts in both runs.
+# and the other channels must deliver the same bursts in both runs. In a run with an overload
+# stall the check takes over the burst comparison from the harness, because bursts may drop.
 
 STRESS_DIR        := $(TOP_DIR)/stress
 STRESS_SEEDS      ?= 1 2
@@ -25,11 +26,13 @@ $(RESULTS)/test/stress_$(1)_$(2)_s$(3)_%.result: $(TOP_DIR)/$(2)/build.stamp $(S
 	@$(CHECK) $$@ test/stress_$(1)_$(2)_s$(3)_$$* $(4) "TEST PASSED" -- sh -c \
 	  'cat $(STRESS_DIR)/$(1)_$(2)_$(3).log; \
 	   grep -qx ok $(TOP_DIR)/$(2)/build.stamp && grep -qx ok $(STRESS_DIR)/$(1)_$(2)_$(3).stamp || exit 1; \
-	   dir=$(STRESS_DIR)/$(1)_$(2)_$(3)/$$*; rm -f $$$$dir.bursts $$$$dir.apb; \
+	   dir=$(STRESS_DIR)/$(1)_$(2)_$(3)/$$*; rm -f $$$$dir.bursts $$$$dir.apb $$$$dir.out; \
 	   $(TOP_DIR)/$(2)/obj/Vrdm_top +case=$$$$dir +spacing=$$$$(cat $$$$dir/spacing.txt) +seed=$(3) \
 	     +dump=$$$$dir.bursts +log=$$$$dir.apb $$$$(cat $$$$dir/options.txt) \
-	     +verilator+rand+reset+2 +verilator+seed+$(3); harness=$$$$?; \
-	   python3 dv/top/stress.py check $$$$dir --dump $$$$dir.bursts --log $$$$dir.apb && test $$$$harness -eq 0'
+	     +verilator+rand+reset+2 +verilator+seed+$(3) > $$$$dir.out 2>&1; harness=$$$$?; \
+	   tail -40 $$$$dir.out; \
+	   python3 dv/top/stress.py check $$$$dir --dump $$$$dir.bursts --log $$$$dir.apb \
+	     --harness $$$$dir.out --status $$$$harness'
 
 $(RESULTS)/test/stress_$(1)_$(2)_s$(3)_same.result: $(RESULTS)/test/stress_$(1)_$(2)_s$(3)_base.result \
     $(RESULTS)/test/stress_$(1)_$(2)_s$(3)_touch.result FORCE

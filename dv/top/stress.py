@@ -3,6 +3,7 @@ import heapq
 import json
 import math
 import os
+import re
 import shutil
 import sys
 import zlib
@@ -37,6 +38,11 @@ LIVE_WINDOW = 32768
 STALL_MAX = 12000
 READY_PERCENT = (50, 75, 100)
 
+# An overload stall holds TREADY low far past the live rule, so bursts may be dropped. No
+# command is made from RETIRE samples before it until the pool has drained after it.
+OVERLOAD_SAMPLES = (20000, 50000)
+DROPPED_BIT = 1 << 24
+
 POOL_PAGES = scenarios.POOL_PAGES
 RETIRE = channel_rx.RETIRE_MARGIN + 64
 SPARE_BANK = 6            # written during traffic, named by no channel
@@ -61,10 +67,10 @@ PATTERN_WORDS = {8: ("SYNC_LEN", 0), 9: ("SYNC_LEN", 16), 10: ("POST_LEN", 0),
 PROFILES = {
     "ci": dict(length=(30000, 42000), channels={"small": (3, 5), "large": (4, 6)},
                rates=(0.1, 0.3, 0.6), max_cells=32, max_blocks=2, max_pattern=16, host_gap=2500,
-               resets=0.5),
+               resets=0.5, overloads=0.0),
     "long": dict(length=(70000, 150000), channels={"small": (3, 8), "large": (4, 12)},
                  rates=(0.25, 0.35, 0.4), max_cells=256, max_blocks=4, max_pattern=32, host_gap=3000,
-                 resets=0.35),
+                 resets=0.35, overloads=0.25),
 }
 
 BREAKS = [dict(RATE=3), dict(ROWS=0), dict(ROWS=17), dict(COLS=0), dict(COLS=20),
@@ -175,10 +181,12 @@ def burst_symbols(cs, blocks):
     return 32 + len(cs.sync) + blocks * cs.rows * cs.cols + len(cs.postamble) + 1
 
 
-def place_burst(rng, scenario, home, cs, start, limit):
+def place_burst(rng, scenario, home, cs, start, limit, longest=False):
     """A burst from start if it ends before limit; returns its end or None."""
     blocks = int(rng.integers(1, cs.max_blocks + 1))
-    if rng.random() < 0.1:
+    if longest:
+        blocks = cs.max_blocks
+    elif rng.random() < 0.1:
         blocks = cs.max_blocks + 1
     if start + burst_symbols(cs, blocks) * sps(cs.symbol_rate) >= limit:
         blocks = 1
@@ -197,12 +205,17 @@ def place_burst(rng, scenario, home, cs, start, limit):
                           offset_hz=float(rng.uniform(-rate / 10.0, rate / 10.0)))
 
 
-def plan_traffic(rng, scenario, home, total, profile, variant_code, quiet_end):
+def plan_traffic(rng, scenario, home, total, profile, variant_code, quiet_end, dense=None):
     """Bursts on the air and the sets that the host means to apply for them.
 
     Returns epochs (sample, ChannelSet, command): a new set between bursts, disabled
-    stretches and rate changes. Bursts always use the set of the epoch they fall in.
+    stretches and rate changes. Bursts always use the set of the epoch they fall in. Within
+    dense, bursts are as long as the set allows and follow each other closely, so that a
+    stalled sink fills the channel's quota.
     """
+    def crowded(t):
+        return dense is not None and dense[0] <= t <= dense[1]
+
     def new_set(rate=None):
         if rate is None and rng.random() < 0.7:
             rate = epochs[-1][1].symbol_rate
@@ -217,7 +230,7 @@ def plan_traffic(rng, scenario, home, total, profile, variant_code, quiet_end):
     epochs = [(t, cs, "COMMIT")]
     air = t + 600 + 10 * sps(cs.symbol_rate) + int(rng.integers(0, 2000))
     while air < limit:
-        if rng.random() < 0.15:
+        if rng.random() < 0.15 and not crowded(air):
             off = variant(cs, enable=False)
             epochs.append((air, off, "COMMIT"))
             if rng.random() < 0.4:
@@ -229,11 +242,11 @@ def plan_traffic(rng, scenario, home, total, profile, variant_code, quiet_end):
             epochs.append((air, cs, "COMMIT" if rng.random() < 0.6 else "FLUSH"))
             air += 600 + 10 * sps(cs.symbol_rate) + int(rng.integers(0, 1500))
         for _ in range(int(rng.integers(1, 4))):
-            end = place_burst(rng, scenario, home, cs, air, limit)
+            end = place_burst(rng, scenario, home, cs, air, limit, crowded(air))
             if end is None:
                 return epochs
-            air = end + int(rng.integers(300, 2500))
-        if rng.random() < 0.5:
+            air = end + int(rng.integers(300, 600 if crowded(end) else 2500))
+        if rng.random() < 0.5 and not crowded(air):
             cs = new_set()
             epochs.append((air, cs, "COMMIT" if rng.random() < 0.75 else "FLUSH"))
             air += 600 + 10 * sps(cs.symbol_rate) + int(rng.integers(0, 1500))
@@ -249,6 +262,10 @@ class Segment:
         self.last = last
         self.samples = samples[first:last]
         self.banks = banks
+        self.blackout = None
+
+    def dark(self, t):
+        return self.blackout is not None and self.blackout[0] <= t <= self.blackout[1]
 
 
 class Host:
@@ -350,7 +367,7 @@ class Host:
 
     def free(self, t):
         return not any(s in self.claimed for s in (t - 1, t, t + 1)) and \
-            self.segment.first < t < self.segment.last
+            self.segment.first < t < self.segment.last and not self.segment.dark(t)
 
     def claim(self, t):
         self.claimed.add(t)
@@ -368,6 +385,8 @@ class Host:
         first = self.segment.first
         if t >= self.segment.last - 2:
             return None
+        if self.segment.dark(t):
+            return self.segment.blackout[1] + int(self.rng.integers(1, 600))
         state = self.state(t)
         if state is UNKNOWN or not self.free(t):
             return t + int(self.rng.integers(64, 600))
@@ -445,7 +464,7 @@ class Host:
         return first + int(self.rng.choice(ends)) + int(self.rng.integers(0, 9))
 
 
-def host_events(rng, home, segment, epochs, profile, quiet_end, total):
+def host_events(rng, home, segment, epochs, profile, quiet_end, total, gap=1.0):
     """Timed host events of one channel in one segment."""
     events = []
     first, last = segment.first, segment.last
@@ -455,18 +474,21 @@ def host_events(rng, home, segment, epochs, profile, quiet_end, total):
         cs = before[-1][1] if before else epochs[0][1]
         events.append((start, "set", (cs, "COMMIT")))
     for t, cs, command in epochs:
+        if segment.dark(t):
+            t = segment.blackout[1] + int(rng.integers(1, 500))
         if first < t < last:
             events.append((t, "set", (cs, command)))
     end = min(last, total - quiet_end)
     t = min(e[0] for e in events) + 200 if events else end
     while True:
-        t += int(rng.exponential(profile["host_gap"])) + 20
+        t += int(rng.exponential(profile["host_gap"] * gap)) + 20
         if t >= end:
             break
         kind = str(rng.choice(["tweak", "write", "read", "illegal", "flush_burst",
                                "flush_traceback", "commit_burst"],
                               p=[0.3, 0.12, 0.15, 0.1, 0.08, 0.07, 0.18]))
-        events.append((t, kind, None))
+        if not segment.dark(t):
+            events.append((t, kind, None))
     return sorted(events, key=lambda e: e[0])
 
 
@@ -527,8 +549,9 @@ def drive_host(rng, home, segment, events, variant_code):
 class RunView:
     """One run's hosts per segment, and what the registers must read."""
 
-    def __init__(self, name, hosts, segments, build, spacing):
+    def __init__(self, name, hosts, segments, build, spacing, overload=None):
         self.name = name
+        self.overload = overload
         self.hosts = hosts          # segment index -> {ch: Host}
         self.segments = segments
         self.build = build
@@ -562,6 +585,8 @@ class RunView:
         return 0
 
     def charges(self, segment, t, measure, pages=False):
+        if pages and self.in_overload(t):
+            return UNKNOWN
         total = 0
         for host in self.hosts[segment.index].values():
             value = host.timeline.charge(t - segment.first, measure)
@@ -622,13 +647,23 @@ class RunView:
         return not any(t - self.settle <= s < t for s in self.counter_events(host, name))
 
     def counter_value(self, segment, host, name, t):
+        if name == "BURST_COUNT" and self.after_overload(t):
+            return UNKNOWN
         if not self.counter_quiet(host, name, t):
             return UNKNOWN
         start = max([segment.first] + [s for s in self.clears.get((segment.index, host.home.ch,
                                                                    name), []) if s < t])
         return sum(1 for s in self.counter_events(host, name) if start <= s < t)
 
+    def after_overload(self, t):
+        return self.overload is not None and t >= self.overload[0]
+
+    def in_overload(self, t):
+        return self.overload is not None and self.overload[0] <= t <= self.overload[2]
+
     def quota_word(self, host, t):
+        if self.in_overload(t):
+            return UNKNOWN
         active = host.timeline.active(t - host.segment.first)
         if active is UNKNOWN or self.held_known(host, t, None) != 0:
             return UNKNOWN
@@ -636,6 +671,8 @@ class RunView:
 
     def irq_value(self, segment, t):
         """IRQ_STATUS before sample t, after the clears made so far."""
+        if self.after_overload(t):
+            return UNKNOWN
         clears = [c for c in self.irq_clears.get(segment.index, []) if c[0] <= t]
         value = 0
         windows = []
@@ -716,7 +753,8 @@ def global_accesses(rng, views, segments, build, banks, protected, claimed, tota
                 elif kind == "samples":
                     both(t, "R", REG("SAMPLE_COUNT"), [t - segment.first] * 2)
                 elif kind == "zero":
-                    both(t, "R", REG("DROP_COUNT"), [0, 0])
+                    if not views[0].after_overload(t):
+                        both(t, "R", REG("DROP_COUNT"), [0, 0])
                     both(t, "R", REG("OVERRUN_COUNT"), [0, 0])
                 elif kind == "command_read":
                     both(t, "R", COMMAND, [0, 0])
@@ -848,21 +886,33 @@ class Case:
         total = int(rng.integers(*profile["length"]))
         quiet_end = bound_samples(self.spacing) + RETIRE + 1500
 
+        dense = None
+        if rng.random() < profile["overloads"]:
+            start = int(rng.integers(total // 6, total // 3))
+            dense = (start, start + int(rng.integers(*OVERLOAD_SAMPLES)))
+
         # bursts on the air
         scenario = Scenario(rng, ebn0_db=float(rng.uniform(14.0, 25.0)))
         self.epochs = {}
         for ch, home in self.homes.items():
             self.epochs[ch] = plan_traffic(rng, scenario, home, total, profile,
-                                           self.variant_code, quiet_end)
+                                           self.variant_code, quiet_end, dense)
         scenario.last_sample = max(scenario.last_sample, total - 6144)
         self.scenario = scenario
         self.samples = scenarios.freeze(scenario)
         self.total = len(self.samples)
         self.quiet_end = quiet_end + (self.total - total)
 
-        # resets, stalls and channel A
+        # overload, resets, stalls and channel A
+        self.overload = None
+        if dense is not None:
+            length = (dense[1] - dense[0]) * self.spacing
+            drained = -(-(POOL_PAGES[build] * 64) // self.spacing) + bound_samples(self.spacing)
+            end = dense[1] + 1 + drained
+            if end < self.total - self.quiet_end - 2000:
+                self.overload = (dense[0], length, end)
         self.resets = []
-        if rng.random() < profile["resets"]:
+        if self.overload is None and rng.random() < profile["resets"]:
             count = 1 if rng.random() < 0.7 else 2
             picks = sorted(int(s) for s in rng.integers(self.total // 4, self.total * 3 // 4, count))
             self.resets = [(s, int(rng.integers(1, 25))) for s in picks
@@ -870,6 +920,8 @@ class Case:
         cuts = [0] + [s for s, _ in self.resets] + [self.total]
         self.segments = [Segment(n, a, b, self.samples, self.banks)
                          for n, (a, b) in enumerate(zip(cuts, cuts[1:]))]
+        if self.overload is not None:
+            self.segments[0].blackout = (self.overload[0] - RETIRE - 200, self.overload[2])
         self.stalls = []
         t = int(rng.integers(0, 3000))
         while True:
@@ -877,7 +929,13 @@ class Case:
             t += -(-(LIVE_WINDOW + STALL_MAX) // self.spacing) + int(rng.integers(0, 3000))
             if t >= self.total:
                 break
+            if self.overload is not None:
+                start, _, end = self.overload
+                if start - -(-(LIVE_WINDOW + STALL_MAX) // self.spacing) <= t <= end:
+                    continue
             self.stalls.append((t, length))
+        if self.overload is not None:
+            self.stalls = sorted(self.stalls + [self.overload[:2]])
         self.touched = int(rng.choice(sorted(self.homes)))
 
         # host activity: the base run, and a run where channel A's activity is drawn again
@@ -896,7 +954,7 @@ class Case:
                 if ch == self.touched:
                     other = rng_for(self.seed, build, stream + " touched", attempt)
                     events = host_events(other, home, segment, self.epochs[ch], profile,
-                                         self.quiet_end, self.total)
+                                         self.quiet_end, self.total, gap=0.4)
                     events = [(t + int(other.integers(-800, 800)), kind, data)
                               for t, kind, data in events]
                     events = sorted((e for e in events if segment.first < e[0] < segment.last),
@@ -905,8 +963,8 @@ class Case:
                         events[0] = (max(events[0][0], segment.first + 1),) + events[0][1:]
                     host = drive_host(other, home, segment, events, self.variant_code)
                 hosts["touch"][segment.index][ch] = host
-        self.views = [RunView(name, hosts[name], self.segments, build, self.spacing)
-                      for name in ("base", "touch")]
+        self.views = [RunView(name, hosts[name], self.segments, build, self.spacing,
+                              self.overload) for name in ("base", "touch")]
 
         claimed = set()
         for segment in self.segments:
@@ -961,8 +1019,9 @@ class Case:
                     name = "expected_%d.txt" % ch if last else \
                         "expected_%d_%d.txt" % (ch, segment.index)
                     write_lines(os.path.join(folder, name), "tdata tuser tlast", rows)
-                    closes += [(ch, segment.index, segment.first + s)
-                               for s in host.result.close_stamps]
+                    closes += [(ch, segment.index, segment.first + o, segment.first + c)
+                               for o, c in zip(host.result.open_stamps,
+                                               host.result.close_stamps)]
                     bursts += len(host.result.bursts)
                     for n_c, kind, fields in host.commands:
                         counts[(view.name, kind)] = counts.get((view.name, kind), 0) + 1
@@ -976,15 +1035,22 @@ class Case:
             with open(os.path.join(folder, "plan.json"), "w") as plan:
                 json.dump({"accesses": [list(a[:4]) + [a[4]] for a in accesses], "rules": []},
                           plan)
-            write_lines(os.path.join(folder, "closes.txt"), "channel segment sample", closes)
+            write_lines(os.path.join(folder, "closes.txt"), "channel segment open close", closes)
             if self.resets:
                 write_lines(os.path.join(folder, "reset.txt"), "before_sample cycles",
                             self.resets)
             write_lines(os.path.join(folder, "stall.txt"), "from_sample cycles", self.stalls)
             with open(os.path.join(folder, "spacing.txt"), "w") as spacing:
                 spacing.write("%d\n" % self.spacing)
+            errors = 40
+            if self.overload is not None:
+                start, length, end = self.overload
+                write_lines(os.path.join(folder, "overload.txt"), "from_sample cycles drained",
+                            [self.overload])
+                errors = 1000000
             with open(os.path.join(folder, "options.txt"), "w") as options:
-                options.write("+ready=%d +drain=%d +max_errors=40\n" % (self.ready, DRAIN_CYCLES))
+                options.write("+ready=%d +drain=%d +max_errors=%d\n"
+                              % (self.ready, DRAIN_CYCLES, errors))
             with open(os.path.join(folder, "watched.txt"), "w") as listing:
                 listing.write(" ".join(str(ch) for ch in watched) + "\n")
             counts[(view.name, "bursts")] = bursts
@@ -995,9 +1061,10 @@ class Case:
 def describe(case, counts):
     plan = " ".join("%d:%d@%.0fkHz/%.0fdB" % (ch, h.cap, h.centre / 1000.0, h.level)
                     for ch, h in sorted(case.homes.items()))
-    lines = ["stress %s seed %d: %d samples, spacing %d, ready %d%%, %d stalls, resets %s"
-             % (case.build, case.seed, case.total, case.spacing, case.ready, len(case.stalls),
-                [s for s, _ in case.resets] or "none"),
+    lines = ["stress %s seed %d: %d samples, spacing %d, ready %d%%, %d stalls, resets %s, "
+             "overload %s" % (case.build, case.seed, case.total, case.spacing, case.ready,
+                              len(case.stalls), [s for s, _ in case.resets] or "none",
+                              case.overload or "none"),
              "channels %s, channel A %d" % (plan, case.touched)]
     for name in ("base", "touch"):
         tags = sorted({key for run, key in counts if run == name})
@@ -1038,48 +1105,134 @@ def read_dump(path):
     return bursts
 
 
-def check(directory, dump, log):
+HARNESS_COMPARE = re.compile(r"ERROR: channel \d+ (delivered \d+ bursts, expected \d+|"
+                             r"burst \d+ has \d+ words, expected \d+|burst \d+ word \d+: got)")
+
+
+def read_expected(path):
+    bursts = [[]]
+    with open(path) as lines:
+        for line in lines:
+            if line.startswith("#"):
+                continue
+            if not line.strip():
+                bursts.append([])
+            else:
+                bursts[-1].append(tuple(int(v) for v in line.split()))
+    return [b for b in bursts if b]
+
+
+def match_drops(delivered, expected):
+    """Indices of the model's bursts that the delivered ones are, where a burst that follows
+    dropped ones carries the dropped flag; None at the first burst that fits nowhere."""
+    indices = []
+    next_index = 0
+    for words in delivered:
+        for k in range(next_index, len(expected)):
+            model = expected[k]
+            flag = DROPPED_BIT if k > next_index else 0
+            status = (model[0][0] | flag,) + tuple(model[0][1:])
+            if len(words) == len(model) and tuple(words[0]) == status and \
+                    [tuple(w) for w in words[1:]] == [tuple(w) for w in model[1:]]:
+                indices.append(k)
+                next_index = k + 1
+                break
+        else:
+            return indices, None
+    return indices, next_index
+
+
+def check(directory, dump, log, harness_log, status):
     errors = []
     if counters.check(directory, log) != 0:
         errors.append("the access log or the irq pin does not match")
     spacing = int(open(os.path.join(directory, "spacing.txt")).read())
     limit = bound_samples(spacing)
+    overload = None
+    if os.path.exists(os.path.join(directory, "overload.txt")):
+        with open(os.path.join(directory, "overload.txt")) as lines:
+            overload = [[int(v) for v in line.split()] for line in lines
+                        if line.strip() and not line.startswith("#")][0]
     closes = {}
+    opens = {}
     with open(os.path.join(directory, "closes.txt")) as lines:
         for line in lines:
             if line.strip() and not line.startswith("#"):
-                ch, segment, sample = (int(v) for v in line.split())
-                closes.setdefault((ch, segment), []).append(sample)
+                ch, segment, opened, closed = (int(v) for v in line.split())
+                closes.setdefault((ch, segment), []).append(closed)
+                opens.setdefault((ch, segment), []).append(opened)
+    bursts = []
     if not os.path.exists(dump):
         errors.append("no dump of the delivered bursts")
-        bursts = []
     else:
         bursts = read_dump(dump)
+
+    # the harness compares exactly, except where an overload may drop bursts
+    with open(harness_log) as lines:
+        output = lines.read().splitlines()
+    if not any(" channels compared, " in line for line in output):
+        errors.append("the harness did not finish")
+    if overload is None:
+        if status != 0:
+            errors.append("the harness failed with status %d" % status)
+    else:
+        others = [line for line in output
+                  if line.startswith("ERROR:") and not HARNESS_COMPARE.match(line)]
+        errors += ["harness: %s" % line[7:] for line in others]
+
+    # which model burst each delivered one is
     index = {}
-    worst = 0
+    dropped = 0
+    by_channel = {}
     for ch, segment, after, words in bursts:
-        starts = [n for n, (_, user, _) in enumerate(words) if user >> 6 & 1]
-        ends = [n for n, (_, user, _) in enumerate(words) if user >> 7 & 1]
-        lasts = [n for n, (_, _, last) in enumerate(words) if last]
-        if starts != [0] or ends != [len(words) - 1] or lasts != ends:
-            errors.append("channel %d burst after sample %d has starts %s, ends %s, TLAST %s"
-                          % (ch, after, starts, ends, lasts))
-        n = index.get((ch, segment), 0)
-        index[(ch, segment)] = n + 1
-        expected = closes.get((ch, segment), [])
-        if n >= len(expected):
-            errors.append("channel %d delivered a burst that the model does not close" % ch)
+        by_channel.setdefault((ch, segment), []).append((after, words))
+    for (ch, segment), got in sorted(by_channel.items()):
+        if overload is None:
+            index[(ch, segment)] = list(range(len(got)))
             continue
-        latency = after - expected[n]
-        worst = max(worst, latency)
-        if latency > limit:
-            errors.append("channel %d burst %d left %d samples after its close, the bound is %d"
-                          % (ch, n, latency, limit))
+        path = os.path.join(directory, "expected_%d.txt" % ch)
+        model = read_expected(path) if os.path.exists(path) else []
+        found, end = match_drops([words for _, words in got], model)
+        if end is None:
+            errors.append("channel %d burst %d after sample %d is no model burst, with or "
+                          "without drops before it" % (ch, len(found), got[len(found)][0]))
+        index[(ch, segment)] = found
+        kept = set(found)
+        for k in range(len(model)):
+            if k in kept:
+                continue
+            dropped += 1
+            close = closes[(ch, segment)][k]
+            if close < overload[0] - limit or opens[(ch, segment)][k] > overload[2]:
+                errors.append("channel %d burst %d from sample %d to %d is dropped outside the "
+                              "overload" % (ch, k, opens[(ch, segment)][k], close))
+
+    worst = 0
+    for (ch, segment), got in sorted(by_channel.items()):
+        expected = closes.get((ch, segment), [])
+        for (after, words), k in zip(got, index[(ch, segment)]):
+            starts = [n for n, (_, user, _) in enumerate(words) if user >> 6 & 1]
+            ends = [n for n, (_, user, _) in enumerate(words) if user >> 7 & 1]
+            lasts = [n for n, (_, _, last) in enumerate(words) if last]
+            if starts != [0] or ends != [len(words) - 1] or lasts != ends:
+                errors.append("channel %d burst after sample %d has starts %s, ends %s, TLAST %s"
+                              % (ch, after, starts, ends, lasts))
+            if k >= len(expected):
+                errors.append("channel %d delivered a burst that the model does not close" % ch)
+                continue
+            if overload is not None and overload[0] - limit <= expected[k] <= overload[2]:
+                continue
+            latency = after - expected[k]
+            worst = max(worst, latency)
+            if latency > limit:
+                errors.append("channel %d burst %d left %d samples after its close, the bound "
+                              "is %d" % (ch, k, latency, limit))
     for line in errors[:20]:
         print("ERROR: %s" % line)
     print("%d bursts, one start and one end each checked; longest close to status word %d "
-          "samples (%d cycles at the spacing), bound %d cycles"
-          % (len(bursts), worst, worst * spacing, BOUND_CYCLES))
+          "samples (%d cycles at the spacing), bound %d cycles%s"
+          % (len(bursts), worst, worst * spacing, BOUND_CYCLES,
+             "; %d bursts dropped in the overload" % dropped if overload else ""))
     if errors:
         print("TEST FAILED with %d errors" % len(errors))
         return 1
@@ -1136,6 +1289,8 @@ def main(argv=None):
     after.add_argument("case")
     after.add_argument("--dump", required=True)
     after.add_argument("--log", required=True)
+    after.add_argument("--harness", required=True, help="the harness's output")
+    after.add_argument("--status", type=int, required=True, help="the harness's exit status")
     pair = sub.add_parser("same", help="compare the untouched channels of two runs")
     pair.add_argument("first")
     pair.add_argument("second")
@@ -1144,7 +1299,7 @@ def main(argv=None):
     if args.command == "generate":
         return generate(args.out, args.seed, args.build, args.profile)
     if args.command == "check":
-        return check(args.case, args.dump, args.log)
+        return check(args.case, args.dump, args.log, args.harness, args.status)
     return same(args.first, args.second, args.watched)
 
 
