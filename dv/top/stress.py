@@ -20,7 +20,7 @@ import scenarios  # noqa: E402
 from rdm_model import config, tx  # noqa: E402
 from rdm_model.channel import DeepFade, Fading  # noqa: E402
 from rdm_model.fixed import channel_rx, shadow  # noqa: E402
-from rdm_model.fixed.channel_rx import IDLE, WAIT_IDLE, WAIT_INJECT, TimingDependent  # noqa: E402
+from rdm_model.fixed.channel_rx import IDLE, WAIT_INJECT, TimingDependent  # noqa: E402
 from rdm_model.fixed.frm import LOST, NO_POSTAMBLE  # noqa: E402
 from rdm_model.fixed.timeline import UNKNOWN, Timeline  # noqa: E402
 from rdm_model.fixed.vectors import (BUILDS, CHANNEL_BASE, COEF_BASE, COMMAND,  # noqa: E402
@@ -69,8 +69,8 @@ PROFILES = {
                rates=(0.1, 0.3, 0.6), max_cells=32, max_blocks=2, max_pattern=16, host_gap=2500,
                resets=0.5, overloads=0.0),
     "long": dict(length=(70000, 150000), channels={"small": (3, 8), "large": (4, 12)},
-                 rates=(0.25, 0.35, 0.4), max_cells=256, max_blocks=4, max_pattern=32, host_gap=3000,
-                 resets=0.35, overloads=0.25),
+                 rates=(0.25, 0.35, 0.4), max_cells=256, max_blocks=4, max_pattern=32,
+                 host_gap=3000, resets=0.35, overloads=0.25),
 }
 
 BREAKS = [dict(RATE=3), dict(ROWS=0), dict(ROWS=17), dict(COLS=0), dict(COLS=20),
@@ -170,9 +170,10 @@ def draw_set(rng, scenario, home, profile, rate=None, bank=None):
             break
     else:
         raise ScenarioError("no shape fits the quota of channel %d" % home.ch)
+    sync_len = int(rng.choice([n for n in (8, 12, 16, 24, 32) if n <= profile["max_pattern"]]))
     return scenario.channel_set(
         home.ch, rate, home.centre, home.level, rows=rows, cols=cols, max_blocks=max_blocks,
-        post_len=post_len, post_win=post_win, sync_len=int(rng.choice([n for n in (8, 12, 16, 24, 32) if n <= profile["max_pattern"]])),
+        post_len=post_len, post_win=post_win, sync_len=sync_len,
         fade_limit=int(rng.integers(24, 300)), sync_thr=int(rng.integers(10, 14)),
         post_thr=int(rng.integers(9, 13)), bank=shadow.RATE_CODE[rate] if bank is None else bank)
 
@@ -914,7 +915,8 @@ class Case:
         self.resets = []
         if self.overload is None and rng.random() < profile["resets"]:
             count = 1 if rng.random() < 0.7 else 2
-            picks = sorted(int(s) for s in rng.integers(self.total // 4, self.total * 3 // 4, count))
+            picks = sorted(int(s) for s in rng.integers(self.total // 4, self.total * 3 // 4,
+                                                        count))
             self.resets = [(s, int(rng.integers(1, 25))) for s in picks
                            if all(abs(s - p) > 3000 for p in picks if p != s)][:count]
         cuts = [0] + [s for s, _ in self.resets] + [self.total]
