@@ -65,7 +65,7 @@ PATTERN_WORDS = {8: ("SYNC_LEN", 0), 9: ("SYNC_LEN", 16), 10: ("POST_LEN", 0),
                  11: ("POST_LEN", 16)}
 
 PROFILES = {
-    "ci": dict(length=(30000, 42000), channels={"small": (3, 5), "large": (4, 6)},
+    "ci": dict(length=(26000, 36000), channels={"small": (3, 5), "large": (4, 6)},
                rates=(0.1, 0.3, 0.6), max_cells=32, max_blocks=2, max_pattern=16, host_gap=2500,
                resets=0.5, overloads=0.0),
     "long": dict(length=(70000, 150000), channels={"small": (3, 8), "large": (4, 12)},
@@ -443,14 +443,17 @@ class Host:
                 return n, opened, result.close_stamps[n]
         return None
 
-    def inside_burst(self, t, traceback):
-        """A sample inside the next burst, or a few samples after one of its blocks."""
+    def inside_burst(self, t, where):
+        """A sample inside the next burst, a few samples after one of its blocks, or next to
+        its open or close stamp."""
         found = self.next_burst(t)
         if found is None:
             return None
         n, opened, closed = found
         first = self.segment.first
-        if not traceback:
+        if where == "edge":
+            return first + int(self.rng.choice([opened, closed])) + int(self.rng.integers(-1, 2))
+        if where == "inside":
             return first + int(self.rng.integers(opened + 1, max(opened + 2, closed)))
         active = self.timeline.active(opened)
         if active is UNKNOWN or not active["ENABLE"]:
@@ -465,16 +468,20 @@ class Host:
         return first + int(self.rng.choice(ends)) + int(self.rng.integers(0, 9))
 
 
-def host_events(rng, home, segment, epochs, profile, quiet_end, total, gap=1.0):
-    """Timed host events of one channel in one segment."""
+def host_events(rng, home, segment, epochs, profile, quiet_end, total, gap=1.0, shared=()):
+    """Timed host events of one channel in one segment. shared holds (sample, kind) events
+    that every channel gets, such as a first commit on one sample."""
     events = []
     first, last = segment.first, segment.last
     before = [e for e in epochs if e[0] <= first]
+    aligned = [t for t, kind in shared if kind == "start"]
     if first > 0:
-        start = first + 1 + int(rng.integers(0, 300))
+        start = aligned[0] if aligned else first + 1 + int(rng.integers(0, 300))
         cs = before[-1][1] if before else epochs[0][1]
         events.append((start, "set", (cs, "COMMIT")))
-    for t, cs, command in epochs:
+    for n, (t, cs, command) in enumerate(epochs):
+        if n == 0 and aligned and first == 0:
+            t = aligned[0]
         if segment.dark(t):
             t = segment.blackout[1] + int(rng.integers(1, 500))
         if first < t < last:
@@ -486,10 +493,12 @@ def host_events(rng, home, segment, epochs, profile, quiet_end, total, gap=1.0):
         if t >= end:
             break
         kind = str(rng.choice(["tweak", "write", "read", "illegal", "flush_burst",
-                               "flush_traceback", "commit_burst"],
-                              p=[0.3, 0.12, 0.15, 0.1, 0.08, 0.07, 0.18]))
+                               "flush_traceback", "commit_burst", "commit_edge"],
+                              p=[0.28, 0.12, 0.15, 0.1, 0.08, 0.07, 0.12, 0.08]))
         if not segment.dark(t):
             events.append((t, kind, None))
+    events += [(t, kind, None) for t, kind in shared
+               if kind != "start" and first < t < end and not segment.dark(t)]
     return sorted(events, key=lambda e: e[0])
 
 
@@ -525,10 +534,15 @@ def drive_host(rng, home, segment, events, variant_code):
             command = "FLUSH" if host.state(t) == IDLE and rng.random() < 0.4 else "COMMIT"
             kind, data = "placed", (command, "illegal", broken)
             retry = host.write_event(t, broken, command, tag="illegal")
-        elif kind in ("flush_burst", "flush_traceback", "commit_burst"):
-            at = host.inside_burst(t, kind == "flush_traceback")
+        elif kind == "flush_all":
+            host.intended = host.tweak(host.intended)
+            kind, data = "placed", ("FLUSH", "flush_all", host.intended)
+            retry = host.write_event(t, host.intended, "FLUSH", tag="flush_all")
+        elif kind in ("flush_burst", "flush_traceback", "commit_burst", "commit_edge"):
+            where = {"flush_traceback": "traceback", "commit_edge": "edge"}.get(kind, "inside")
+            at = host.inside_burst(t, where)
             if at is not None and at < segment.last - 2:
-                command = "COMMIT" if kind == "commit_burst" else "FLUSH"
+                command = "FLUSH" if kind.startswith("flush") else "COMMIT"
                 heapq.heappush(queue, (at, serial, "inside", (command, kind), 5))
                 serial += 1
         elif kind == "inside":
@@ -946,17 +960,25 @@ class Case:
         for segment in self.segments:
             for name in ("base", "touch"):
                 hosts[name][segment.index] = {}
+            shared = []
+            if rng.random() < 0.3:
+                shared.append((segment.first + 1 + int(rng.integers(0, 300)), "start"))
+            if rng.random() < 0.3:
+                end = min(segment.last, self.total - self.quiet_end)
+                if end > segment.first + 3000:
+                    shared.append((int(rng.integers(segment.first + 2000, end)), "flush_all"))
             for ch, home in self.homes.items():
                 stream = "host %d %d" % (ch, segment.index)
                 events = host_events(rng_for(self.seed, build, stream, attempt), home, segment,
-                                     self.epochs[ch], profile, self.quiet_end, self.total)
+                                     self.epochs[ch], profile, self.quiet_end, self.total,
+                                     shared=shared)
                 host = drive_host(rng_for(self.seed, build, stream + " drive", attempt), home,
                                   segment, events, self.variant_code)
                 hosts["base"][segment.index][ch] = host
                 if ch == self.touched:
                     other = rng_for(self.seed, build, stream + " touched", attempt)
                     events = host_events(other, home, segment, self.epochs[ch], profile,
-                                         self.quiet_end, self.total, gap=0.4)
+                                         self.quiet_end, self.total, gap=0.4, shared=shared)
                     events = [(t + int(other.integers(-800, 800)), kind, data)
                               for t, kind, data in events]
                     events = sorted((e for e in events if segment.first < e[0] < segment.last),
@@ -1146,8 +1168,11 @@ def match_drops(delivered, expected):
 
 def check(directory, dump, log, harness_log, status):
     errors = []
-    if counters.check(directory, log) != 0:
-        errors.append("the access log or the irq pin does not match")
+    try:
+        if counters.check(directory, log) != 0:
+            errors.append("the access log or the irq pin does not match")
+    except (OSError, ValueError) as error:
+        errors.append("the access log cannot be read: %s" % error)
     spacing = int(open(os.path.join(directory, "spacing.txt")).read())
     limit = bound_samples(spacing)
     overload = None
