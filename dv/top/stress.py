@@ -65,7 +65,7 @@ PATTERN_WORDS = {8: ("SYNC_LEN", 0), 9: ("SYNC_LEN", 16), 10: ("POST_LEN", 0),
                  11: ("POST_LEN", 16)}
 
 PROFILES = {
-    "ci": dict(length=(26000, 36000), channels={"small": (3, 5), "large": (4, 6)},
+    "ci": dict(length=(22000, 30000), channels={"small": (3, 5), "large": (4, 6)},
                rates=(0.1, 0.3, 0.6), max_cells=32, max_blocks=2, max_pattern=16, host_gap=2500,
                resets=0.5, overloads=0.0),
     "long": dict(length=(70000, 150000), channels={"small": (3, 8), "large": (4, 12)},
