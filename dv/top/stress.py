@@ -666,8 +666,8 @@ class RunView:
             return UNKNOWN
         if not self.counter_quiet(host, name, t):
             return UNKNOWN
-        start = max([segment.first] + [s for s in self.clears.get((segment.index, host.home.ch,
-                                                                   name), []) if s < t])
+        clears = self.clears.get((segment.index, host.home.ch, name), [])
+        start = max([segment.first] + [s for s in clears if s <= t])
         return sum(1 for s in self.counter_events(host, name) if start <= s < t)
 
     def after_overload(self, t):
