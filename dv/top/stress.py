@@ -48,7 +48,7 @@ RETIRE = channel_rx.RETIRE_MARGIN + 64
 SPARE_BANK = 6            # written during traffic, named by no channel
 VARIANT_BANK = 7          # a scaled copy of one rate's bank
 
-# registers
+# REGISTERS
 REG = counters.reg
 IRQ_STATUS = REG("IRQ_STATUS")
 IRQ_ENABLE = REG("IRQ_ENABLE")
@@ -111,7 +111,7 @@ def draw_homes(rng, build, profile):
         fast = [n for n, r in enumerate(caps) if r > 2400]
         caps[int(rng.choice(fast))] //= 2
 
-    # levels up to 20 dB apart, the strongest and weakest often side by side
+    # levels up to 20 dB apart, the strongest and weakest side by side
     top = float(rng.uniform(-26.0, -20.0))
     levels = [top - float(rng.uniform(0.0, 20.0)) for _ in channels]
     order = [int(n) for n in rng.permutation(count)]
@@ -292,7 +292,7 @@ class Host:
         self.kinds = {}
         self.run(self.commands)
 
-    # model
+    # MODEL
 
     def run(self, commands, until=None, trace=False):
         samples = self.segment.samples if until is None else self.segment.samples[:until]
@@ -313,7 +313,7 @@ class Host:
     def state(self, t):
         return self.timeline.state(t - self.segment.first)
 
-    # shadow words
+    # SHADOW WORDS
 
     def base(self, address):
         return CHANNEL_BASE + 0x80 * self.home.ch + address
@@ -364,7 +364,7 @@ class Host:
                 changed["FADE_LIMIT"] = int(rng.integers(16, 400))
         return changed
 
-    # events
+    # EVENTS
 
     def free(self, t):
         return not any(s in self.claimed for s in (t - 1, t, t + 1)) and \
