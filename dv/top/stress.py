@@ -1175,11 +1175,7 @@ def check(directory, dump, log, harness_log, status):
         errors.append("the access log cannot be read: %s" % error)
     spacing = int(open(os.path.join(directory, "spacing.txt")).read())
     limit = bound_samples(spacing)
-    overload = None
-    if os.path.exists(os.path.join(directory, "overload.txt")):
-        with open(os.path.join(directory, "overload.txt")) as lines:
-            overload = [[int(v) for v in line.split()] for line in lines
-                        if line.strip() and not line.startswith("#")][0]
+    overload = read_overload(directory)
     closes = {}
     opens = {}
     with open(os.path.join(directory, "closes.txt")) as lines:
@@ -1267,10 +1263,48 @@ def check(directory, dump, log, harness_log, status):
     return 0
 
 
+def read_overload(directory):
+    path = os.path.join(directory, "overload.txt")
+    if not os.path.exists(path):
+        return None
+    with open(path) as lines:
+        return [[int(v) for v in line.split()] for line in lines
+                if line.strip() and not line.startswith("#")][0]
+
+
+def outside_overload(directory, ch, bursts, overload):
+    """The bursts of a run with an overload that the overload cannot touch, with the dropped
+    flag cleared, as (model index, words); None where they match no model burst."""
+    spans = []
+    with open(os.path.join(directory, "closes.txt")) as lines:
+        for line in lines:
+            if line.strip() and not line.startswith("#"):
+                channel, _, opened, closed = (int(v) for v in line.split())
+                if channel == ch:
+                    spans.append((opened, closed))
+    path = os.path.join(directory, "expected_%d.txt" % ch)
+    model = read_expected(path) if os.path.exists(path) else []
+    found, end = match_drops(bursts, model)
+    if end is None:
+        return None
+    limit = bound_samples(int(open(os.path.join(directory, "spacing.txt")).read()))
+    kept = []
+    for k, words in zip(found, bursts):
+        opened, closed = spans[k]
+        if closed < overload[0] - limit or opened > overload[2]:
+            status = (words[0][0] & ~DROPPED_BIT,) + tuple(words[0][1:])
+            kept.append((k, [status] + [tuple(w) for w in words[1:]]))
+    return kept
+
+
 def same(first, second, watched_file):
     """The bursts of every watched channel in two runs: equal in the last segment, and in an
     earlier one each run's list a prefix of the other's, because a reset loses what was
-    queued at it."""
+    queued at it. Where an overload may drop bursts, a drop in one run and not in the other
+    is allowed, because the drain order couples the channels, so only the bursts that open
+    after the pool has drained or close before the overload are compared."""
+    directory = os.path.dirname(watched_file)
+    overload = read_overload(directory)
     with open(watched_file) as lines:
         watched = [int(w) for line in lines if not line.startswith("#") for w in line.split()]
     if not watched:
@@ -1287,16 +1321,23 @@ def same(first, second, watched_file):
     for ch in watched:
         lists = [[[b[3] for b in run if b[0] == ch and b[1] == segment]
                   for segment in range(last + 1)] for run in runs]
-        for segment in range(last + 1):
+        if overload is not None:
+            lists = [[outside_overload(directory, ch, lst[0], overload)] for lst in lists]
+            if any(lst[0] is None for lst in lists):
+                errors += 1
+                print("ERROR: channel %d delivered a burst that is no model burst" % ch)
+                continue
+        for segment in range(len(lists[0])):
             a, b = lists[0][segment], lists[1][segment]
             common = min(len(a), len(b))
-            bad = a[:common] != b[:common] or (segment == last and len(a) != len(b))
+            bad = a[:common] != b[:common] or (segment == len(lists[0]) - 1 and len(a) != len(b))
             if bad:
                 errors += 1
                 print("ERROR: channel %d segment %d: %d and %d bursts, %d of the common ones "
                       "differ" % (ch, segment, len(a), len(b),
                                   sum(1 for x, y in zip(a, b) if x != y)))
-        print("channel %d: %s bursts" % (ch, "/".join(str(len(s)) for s in lists[0])))
+        print("channel %d: %s bursts%s" % (ch, "/".join(str(len(s)) for s in lists[0]),
+                                           " outside the overload" if overload else ""))
     if errors:
         print("TEST FAILED with %d differences" % errors)
         return 1
