@@ -146,6 +146,19 @@ isolation_near_*           host activity inside every watched sync word, retunes
 
 ``make top-reconfig-long`` runs ready_full on 48 channels.
 
+Random soak
+-----------
+
+The soak in dv/top/stress.py draws each case from a seed and runs it twice on
+the same samples, once with host activity on every channel and once with one
+channel's activity drawn again. It compares every channel with the model,
+checks the irq pin, one end per burst and a departure bound of 100,000 cycles,
+and requires the untouched channels to deliver the same bursts in both runs.
+``make test`` runs seeds 1 and 2 of each build, and ``make top-stress-long``
+runs seeds 101 to 400, a third of them with an overload stall that may drop
+bursts. It assumes that a marker retires within 1,088 samples of its
+injection, which the specification does not bound.
+
 Reset cases
 -----------
 
