@@ -8,6 +8,11 @@ on an AXI4-Stream. It is configured over APB, and a channel can be
 reconfigured while the others carry traffic without any change to their
 output.
 
+This is release 1.0. Every feature of the specification is in, every unit is
+laid out and proved equal to its RTL, and no data corruption or hang is known.
+The receiver misses its BER target, and that and the other open points are
+listed under Known issues.
+
 ```
  s_axis ─► CHAN ─► PWR ─► TIM ─► DDET ─► FRM ─► DEC ─► OUT ─► m_axis
  (I/Q)   NCO,CIC,  radio-  timing  Doppler  corr,   TCM    page
@@ -81,14 +86,16 @@ runs `make -k lint test elab coverage formal mutants-ci`.
   each on a copy of the tree; `mutants-ci` runs those of the units listed in
   dv/mutants/units_ci.txt, which is every unit.
 - `make top-long`, `make top-review-long` and `make top-reconfig-long` run
-  the longer top-level cases (48 channels, mixed rates, every shape).
+  the longer top-level cases (48 channels, mixed rates, every shape), and
+  `make top-stress-long` runs the random soak on many seeds.
 - `make targets` measures the receiver targets on the design (one target
   each: `target-ber`, `target-fixed`, `target-detect`, `target-false-alarm`,
   `target-fade`).
 - `make synth` synthesizes and times the large build at 61.44 MHz at the slow
   corner, with reports in build/synth/.
-- `make pnr` lays out each unit, checks the layout figures and proves each
-  routed netlist equal to its RTL (see Layout below). It runs outside CI.
+- `make pnr` lays out each unit, checks the layout figures (`pnr-check`) and
+  proves each routed netlist equal to its RTL (`pnr-eq`, see Layout below).
+  It runs outside CI.
 - `make gate` runs the synthesized small build on the top-level case `single`
   and starts it from unknown values in the simulator to check that every
   control output is known after reset. It runs outside CI.
@@ -123,9 +130,11 @@ affected top-level cases were run again and pass.
 
 The targets are measured on the design through the top-level harness, under
 the fading test conditions of doc/test_conditions.rst, at 9,600 sym/s on six
-channels 100 kHz apart in the large build (seed 1), on the same tree as the
-CI run above. In every run the design's bursts were equal to the bit-exact
-model's.
+channels 100 kHz apart in the large build (seed 1). They were measured on
+the tree before the control changes of this release (the quota and bank held
+until an APPLY marker retires), which do not touch the receiver, and the
+short target cases of `make test` pass on this tree. In every run the
+design's bursts were equal to the bit-exact model's.
 
 | target | requirement | result | measured by |
 |---|---|---|---|
