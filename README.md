@@ -105,26 +105,27 @@ dv/known_issues.txt is reported but does not fail the build.
 
 ## Measured results
 
-The figures of the first table come from one run of `bash .ci/run` on 8
-cores that other jobs shared. That run was made on this tree before its last
-changes: TLAST gated with TVALID, each bench seed given its own stimulus, and
-the equivalence proof of m35. After them the unit testbenches (`make test`
-with `TESTS` naming every bench), the control testbench, lint and the
-affected top-level cases were run again and pass.
+The figures of the first table come from one run of `bash .ci/run` on this
+tree, on 8 cores, with an empty HOME. The layout, equivalence, synthesis and
+gate-level figures are given under Synthesis and Layout.
 
 | what | result | measured by |
 |---|---|---|
-| unit testbenches, both simulators, fixed seeds | 42 of 42 runs pass | `make test` |
-| top-level cases against the bit-exact model, both builds | 116 of 116 pass | `make test` |
-| model self-checks | 154 of 154 pass | `make test` |
+| unit testbenches, both simulators, fixed seeds and named cases | 52 of 52 runs pass | `make test` |
+| top-level cases against the bit-exact model, both builds (scenarios, reconfiguration, review, counter, reset, soak and short target cases) | 133 of 133 pass | `make test` |
+| model self-checks | 153 of 153 pass | `make test` |
 | lint, both builds | 12 of 12 pass | `make lint` |
 | elaboration check, both builds | 6 of 6 pass | `make elab` |
-| line and branch coverage | 98.8% of lines (2,774 of 2,808) and 97.7% of branches (1,180 of 1,208) in each build, 48 of 48 cover points hit | `make coverage` |
+| line and branch coverage | 99.2% of lines (2,796 of 2,818) and 98.4% of branches (1,193 of 1,212) in each build, 48 of 48 cover points hit | `make coverage` |
 | formal proofs at 4 channels | 22 of 22 properties proved, unbounded | `make formal` |
 | deliberate test bugs | 25 of 30 killed, the other 5 waived or proved equivalent (known issues) | `make mutants-ci` |
 | synthesized small build on the top-level case `single` | passes (1,199,636 cycles) | `make gate` |
 | synthesized small build from unknown values, control outputs known after reset | passes | `make gate` |
-| `bash .ci/run` | 377 passed, 1 failed (m35, since proved equivalent and listed), in 55 minutes | |
+| random soak, 46 long cases in both builds (17 with an overload stall, 12 with resets), 611 million cycles, 1,893 bursts | every case passes | `make top-stress-long` |
+| `bash .ci/run` | 403 passed, 0 failed, 5 known issues as listed, in 28 minutes | |
+
+The long soak ran seeds 101 to 123 on the tree before the control changes of
+this release. Its CI seeds run on this tree in `make test`.
 
 ### Receiver targets
 
@@ -319,9 +320,11 @@ in dv/known_issues.txt. The other open points are these.
   the `ctrl_out` scoreboard matches a delivered burst to the first equal
   closed burst of its channel, so its cases avoid dropping some of many
   equal short bursts; the 0.3 dB fixed-point bound is measured only by
-  `make target-fixed`, outside CI; the reset cases are not in the coverage
-  runs, which take the `top_*` and `review_*` cases.
-- `bash .ci/run` took 55 minutes on 8 cores shared with other jobs (load
-  average 10 to 20), against the aim of half an hour. The top-level cases
-  run twice, once in `make test` and once in the coverage builds, and make
-  up most of it.
+  `make target-fixed`, outside CI; the reset and soak cases are not in the
+  coverage runs, which take the `top_*` and `review_*` cases.
+- Weak spots of the soak: it assumes that an APPLY marker retires within
+  1,088 samples of its injection, which the specification does not bound; in
+  its overload cases it reads no counter after the stall begins and compares
+  isolation only on bursts outside the stall; rate-budget and pool refusals
+  are left to the directed `reconfig_admission` case; and its small-build CI
+  seed 2 delivers no burst, so it checks registers only.
