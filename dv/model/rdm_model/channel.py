@@ -44,6 +44,7 @@ class BurstPlacement:
     phase: float = 0.0             # carrier phase at the first symbol, radians
     fading: Fading = None
     deep_fades: list = field(default_factory=list)
+    shadow_db: np.ndarray = field(default=None, repr=False)   # per burst symbol, set when placed
 
 
 @dataclass
@@ -97,13 +98,19 @@ def shadow_amplitude(num_samples, sample_rate, symbol_rate, sigma_db, correlatio
 
 def fading_gain(num_samples, fading, rng, sample_rate=tx.INPUT_RATE):
     """Complex channel gain with unit mean power."""
+    return fading_parts(num_samples, fading, rng, sample_rate)[0]
+
+
+def fading_parts(num_samples, fading, rng, sample_rate=tx.INPUT_RATE):
+    """(gain, shadow): the complex gain and the shadowing amplitude it contains."""
     k = 10.0 ** (fading.k_db / 10.0)
     direct_phase = rng.uniform(-np.pi, np.pi)
     shadow = shadow_amplitude(num_samples, sample_rate, fading.symbol_rate,
                               fading.shadow_sigma_db, fading.shadow_correlation_symbols, rng)
     scattered = clarke_process(num_samples, sample_rate, fading.doppler_hz, rng)
-    return (np.sqrt(k / (k + 1)) * shadow * np.exp(1j * direct_phase)
+    gain = (np.sqrt(k / (k + 1)) * shadow * np.exp(1j * direct_phase)
             + np.sqrt(1 / (k + 1)) * scattered)
+    return gain, shadow
 
 
 # STREAM SYNTHESIS
@@ -126,7 +133,10 @@ def place_burst(placement, rng):
 
     # fading, deep fades, carrier offset
     if placement.fading is not None:
-        wave = wave * fading_gain(wave.size, placement.fading, rng)
+        gain, shadow = fading_parts(wave.size, placement.fading, rng)
+        wave = wave * gain
+        peaks = tx.PULSE_SPAN * sps + np.arange(placement.burst.length) * sps
+        placement.shadow_db = 20.0 * np.log10(shadow[peaks])
     for fade in placement.deep_fades:
         begin = tx.PULSE_SPAN * sps + fade.start_symbol * sps
         end = begin + fade.length * sps
@@ -137,12 +147,14 @@ def place_burst(placement, rng):
     return wave, first
 
 
-def synthesize(num_samples, channels, rng, ebn0_db=None, reference=0, noise_power=None):
+def synthesize(num_samples, channels, rng, ebn0_db=None, reference=0, noise_power=None,
+               clean=None):
     """Sum of channels plus AWGN, quantized to 16-bit I and Q.
 
     Noise is white at the input rate. Its power is `noise_power` (LSB^2 per
     complex sample) if given, otherwise set from Eb/N0 for channel `reference`.
     Returns (samples, analog) where samples is complex with integer rails.
+    The noise-free sum is appended to the list `clean` if one is given.
     """
     total = np.zeros(num_samples, dtype=complex)
     for channel in channels:
@@ -156,6 +168,8 @@ def synthesize(num_samples, channels, rng, ebn0_db=None, reference=0, noise_powe
             keep = (index >= 0) & (index < num_samples)
             mixer = np.exp(2j * np.pi * fc * index[keep] / tx.INPUT_RATE)
             total[index[keep]] += wave[keep] * mixer
+    if clean is not None:
+        clean.append(total.copy())
 
     if noise_power is None and ebn0_db is not None:
         ref = channels[reference]
