@@ -4,6 +4,7 @@ score(sent, delivered) is the scoring used for every receiver, the design
 included: sent is the payload bits of each transmitted burst and delivered the
 payload bits of each delivered burst of the channel, both in time order.
 """
+from collections import Counter
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -15,6 +16,8 @@ LEVEL_DBFS = -20.0
 GAP_SYMBOLS = 40
 MATCH_FRACTION = 0.75
 SOFT_BINS = (0, 8, 16, 24, 32, 40, 48, 56, 63, float("inf"))
+SHADOW_DIP_DB = -3.0
+END_CAUSES = ("NORMAL", "NO_POSTAMBLE", "LOST", "TRUNCATED")
 BANKS = vectors.coefficient_banks()
 
 
@@ -113,12 +116,13 @@ def burst_train(fmt, num_bursts, rng, fading=False, carrier_offset_hz=0.0,
 
 
 def stimulus(fmt, num_bursts, ebn0_db, seed, fading=False, carrier_offset_hz=0.0,
-             deep_fade=None):
+             deep_fade=None, clean=None):
     """(channel, samples) for a point. Sample 0 is dropped, because the bit-exact
-    receiver restarts at stamp 1 after its enabling commit at stamp 0."""
+    receiver restarts at stamp 1 after its enabling commit at stamp 0. The
+    noise-free samples are appended to the list `clean` if one is given."""
     rng = np.random.default_rng(seed)
     chan, num_samples = burst_train(fmt, num_bursts, rng, fading, carrier_offset_hz, deep_fade)
-    samples, _ = channel.synthesize(num_samples, [chan], rng, ebn0_db=ebn0_db)
+    samples, _ = channel.synthesize(num_samples, [chan], rng, ebn0_db=ebn0_db, clean=clean)
     return chan, samples
 
 
@@ -128,17 +132,100 @@ def sent_bits(chan):
 
 # RECEIVERS
 
-def run_float(fmt, chan, samples, true_offset=False, true_timing=False, true_level=False):
+def first_centres(fmt, chan):
+    return [float_rx.symbol_centre(p.start - 1, fmt.symbol_rate) for p in chan.bursts]
+
+
+def run_float(fmt, chan, samples, true_offset=False, true_timing=False, true_level=False,
+              second_pass=(), clean=None):
+    """Score of pass 1 and the float receiver. With second_pass spans or the
+    noise-free samples (clean), the receiver also decodes every block by the
+    second pass or coherently, and scores() gives each decoding's score."""
     cfg = default_set(fmt)
+    firsts = first_centres(fmt, chan)
     centres = None
     if true_timing:
-        centres = [(float_rx.symbol_centre(p.start - 1, fmt.symbol_rate), p.burst.length)
-                   for p in chan.bursts]
+        centres = [(first, p.burst.length) for first, p in zip(firsts, chan.bursts)]
+    reference = None
+    if clean is not None:
+        reference = (clean[1:], [(first, p.burst.differential)
+                                 for first, p in zip(firsts, chan.bursts)])
     rx = float_rx.receive(samples[1:], cfg,
                           doppler_hz=chan.bursts[0].carrier_offset_hz if true_offset else None,
                           centres=centres,
-                          level=config.nominal_power(chan.level_dbfs) if true_level else None)
+                          level=config.nominal_power(chan.level_dbfs) if true_level else None,
+                          second_pass=second_pass, reference=reference)
     return score(sent_bits(chan), [burst.bits for burst in rx.bursts]), rx
+
+
+def scores(chan, rx):
+    return {name: score(sent_bits(chan), [burst.bits for burst in bursts])
+            for name, bursts in rx.decoded.items()}
+
+
+# ERROR BREAKDOWN
+
+def breakdown(fmt, chan, rx, bursts, point):
+    """Counts that place the errors of one decoding of the float receiver.
+
+    Every burst is sorted by how it ended or was missed, and every sent block
+    of a NORMAL burst is tallied with the mean shadowing over its symbols.
+    Openings are measured in symbols from the true end of the sync word.
+    """
+    counts = Counter()
+    firsts = first_centres(fmt, chan)
+    sync_end = fmt.payload_start - 1
+
+    # openings
+    offsets = {}
+    for burst in bursts:
+        pos = rx.trace.pos[burst.open_symbol]
+        for number, (first, placement) in enumerate(zip(firsts, chan.bursts)):
+            if first - 4 * 32 <= pos <= first + (placement.burst.length + 4) * 32:
+                offsets.setdefault(number, []).append(int(round((pos - first) / 32)) - sync_end)
+                break
+        else:
+            counts["opened_outside"] += 1
+
+    for number, placement in enumerate(chan.bursts):
+        wanted = placement.burst.bits
+        opened = offsets.get(number, [])
+        wrong = any(offset != 0 for offset in opened)
+        counts["wrong_open"] += wrong
+        if point.matches[number] is None:
+            kind = "wrong_open" if wrong else ("opened" if opened else "never_opened")
+            counts["missed_" + kind] += 1
+            counts["missed_bits_" + kind] += wanted.size
+            continue
+        got = np.asarray(bursts[point.matches[number]].bits)
+        cause = END_CAUSES[bursts[point.matches[number]].cause]
+        count = min(got.size, wanted.size)
+        wrong_bits = got[:count] != wanted[:count]
+        counts["bursts_" + cause] += 1
+        counts["short_bits_" + cause] += wanted.size - count
+        counts["errors_" + cause] += int(np.count_nonzero(wrong_bits))
+        if cause != "NORMAL" or placement.shadow_db is None:
+            continue
+
+        # blocks and their shadowing
+        for block in range(fmt.num_blocks):
+            bits = wrong_bits[block * fmt.bits_per_block:(block + 1) * fmt.bits_per_block]
+            start = fmt.payload_start + block * fmt.block_length
+            shadow = float(np.mean(placement.shadow_db[start:start + fmt.block_length]))
+            errors = int(np.count_nonzero(bits))
+            kinds = ["blocks"] + (["failing"] if errors else [])
+            for kind in kinds:
+                counts[kind] += 1
+                counts[kind + "_shadow_sum"] += shadow
+                counts[kind + "_dip"] += shadow < SHADOW_DIP_DB
+            counts["errors_in_dip"] += errors if shadow < SHADOW_DIP_DB else 0
+    return counts
+
+
+def describe_breakdown(name, counts):
+    keys = sorted(counts)
+    return "%s breakdown %s" % (name, " ".join("%s=%s" % (key, round(counts[key], 3))
+                                                for key in keys))
 
 
 def run_fixed(fmt, chan, samples, trace=False):
@@ -213,6 +300,12 @@ def main():
     parser.add_argument("--true-offset", action="store_true", help="float: known carrier offset")
     parser.add_argument("--true-timing", action="store_true", help="float: known symbol centres")
     parser.add_argument("--true-level", action="store_true", help="float: nominal level")
+    parser.add_argument("--second-pass", type=int, nargs="+", default=[], metavar="L",
+                        help="float: also decode by the second pass with each span L")
+    parser.add_argument("--coherent", action="store_true",
+                        help="float: also decode coherent soft symbols from the true channel")
+    parser.add_argument("--breakdown", action="store_true",
+                        help="float: where the errors are, and the shadowing of failing blocks")
     parser.add_argument("--histogram", action="store_true",
                         help="soft rail magnitudes of tracking-mode symbols")
     parser.add_argument("--noise-only", type=int, default=0, metavar="SYMBOLS",
@@ -228,13 +321,21 @@ def main():
     bursts = -(-args.bits // fmt.payload_bits)
     offset = args.rate / 16 if args.offset is None else args.offset
     for ebn0 in args.ebn0:
-        chan, samples = stimulus(fmt, bursts, ebn0, args.seed + 1, args.fading, offset)
+        clean = [] if args.coherent else None
+        chan, samples = stimulus(fmt, bursts, ebn0, args.seed + 1, args.fading, offset,
+                                 clean=clean)
         head = "rate %d Eb/N0 %.1f dB %s seed %d" % (args.rate, ebn0,
                                                      "fading" if args.fading else "AWGN", args.seed)
         if args.receiver in ("float", "both"):
             point, rx = run_float(fmt, chan, samples, args.true_offset, args.true_timing,
-                                  args.true_level)
-            print(describe(head + " float", point), flush=True)
+                                  args.true_level, args.second_pass,
+                                  clean[0] if clean else None)
+            for name, variant in scores(chan, rx).items():
+                label = head + " float" + ("" if name == float_rx.PASS_1 else " " + name)
+                print(describe(label, variant), flush=True)
+                if args.breakdown:
+                    print(describe_breakdown(label, breakdown(fmt, chan, rx, rx.decoded[name],
+                                                              variant)), flush=True)
             if args.histogram:
                 print("float soft histogram", " ".join("%.4f" % v for v in
                                                        soft_histogram(float_rails(rx))))

@@ -137,6 +137,40 @@ def symbol_centre(sample, symbol_rate):
     return (sample - 8 * decim + 267) / decim
 
 
+PASS_1 = "pass 1"
+COHERENT = "coherent"
+
+
+def second_pass_name(span):
+    return "pass 2 L=%d" % span
+
+
+def redetect(prime, points, tags, span):
+    """Second-pass soft symbols of one block, in transmission order.
+
+    prime holds y' and points pass 1's decoded points m. Returns (u, valid),
+    where u_i = e^(j*pi*m_i/4)*F_i*conj(P_i)/(nF*nP) and valid is false where
+    F_i or P_i has no usable symbol.
+    """
+    length = prime.size
+    usable = ~np.asarray(tags, dtype=bool)
+    theta = np.cumsum(points) % 8
+    z = np.where(usable, prime * np.exp(-0.25j * np.pi * theta), 0)
+    sums = np.concatenate([[0], np.cumsum(z)])
+    counts = np.concatenate([[0], np.cumsum(usable)])
+    index = np.arange(length)
+    late_end = np.minimum(index + span + 1, length)
+    early_start = np.maximum(index - 1 - span, 0)
+    late = sums[late_end] - sums[index]
+    early = sums[index] - sums[early_start]
+    late_count = counts[late_end] - counts[index]
+    early_count = counts[index] - counts[early_start]
+    valid = (late_count > 0) & (early_count > 0)
+    weight = np.where(valid, 1.0 / np.maximum(late_count * early_count, 1), 0.0)
+    u = np.exp(0.25j * np.pi * np.asarray(points)) * late * np.conj(early) * weight
+    return u, valid
+
+
 class Receiver:
     """Floating-point receiver of one channel under one set, from its restart.
 
@@ -144,35 +178,69 @@ class Receiver:
     loss is: doppler_hz the Doppler estimate, centres (first symbol centre in
     eighths of a 4-sps sample and symbol count of each burst) the timing loop
     inside bursts, and level (a radiometer value) the measured level.
+
+    Each block is also decoded by the second pass for every span in
+    second_pass, and with coherent soft symbols when reference is given
+    (noise-free input samples, and the first symbol centre and differential
+    symbols of each burst). These decodings share the framing of pass 1 and
+    go to decoded[name]. bursts is the pass-1 output.
     """
 
-    def __init__(self, cfg, doppler_hz=None, centres=None, level=None):
+    def __init__(self, cfg, doppler_hz=None, centres=None, level=None, second_pass=(),
+                 reference=None):
         self.cfg = cfg
         self.doppler_hz = doppler_hz
         self.centres = centres
         self.level = level
+        self.second_pass = tuple(second_pass)
+        self.reference = reference
         self.trace = Trace()
-        self.bursts = []
+        self.decoded = {PASS_1: []}
+        for span in self.second_pass:
+            self.decoded[second_pass_name(span)] = []
+        if reference is not None:
+            self.decoded[COHERENT] = []
+        self.bursts = self.decoded[PASS_1]
         self.fade_onsets = 0
 
     # DECODER
 
-    def _decode(self, half, tags):
+    def _decode(self, half, tags, prime, coherent):
         cfg = self.cfg
-        coded = np.empty(cfg.rows * cfg.cols, dtype=complex)
-        fade = np.empty(cfg.rows * cfg.cols, dtype=bool)
-        for i in range(cfg.rows * cfg.cols):
-            t = (i % cfg.rows) * cfg.cols + i // cfg.rows
-            coded[t] = half[i]
-            fade[t] = tags[i]
-        bits, points = tcm.viterbi_block(coded, cfg.rows, cfg.cols, erased=fade)
-        mismatch = points != tcm.hard_points(coded)
-        keep = cfg.rows * cfg.cols - 2
-        return bits, fade[:keep], mismatch[:keep]
+        length = cfg.rows * cfg.cols
+        order = np.array([(i % cfg.rows) * cfg.cols + i // cfg.rows for i in range(length)])
+        fade = np.empty(length, dtype=bool)
+        fade[order] = tags
+        keep = length - 2
+
+        def decode(soft):
+            coded = np.empty(length, dtype=complex)
+            coded[order] = soft
+            bits, points = tcm.viterbi_block(coded, cfg.rows, cfg.cols, erased=fade)
+            mismatch = points != tcm.hard_points(coded)
+            return (bits, fade[:keep], mismatch[:keep]), points[order]
+
+        first, points = decode(half)
+        result = {PASS_1: first}
+        for span in self.second_pass:
+            u, valid = redetect(prime, points, tags, span)
+            result[second_pass_name(span)] = decode(np.where(valid, u, half))[0]
+        if self.reference is not None:
+            result[COHERENT] = decode(coherent)[0]
+        return result
+
+    def _true_symbol(self, pos):
+        """Differential symbol sent at a symbol centre, or None outside every burst."""
+        for first, differential in self.reference[1]:
+            k = int(round((pos - first) / 32))
+            if 0 <= k < differential.size:
+                return int(differential[k])
+        return None
 
     def run(self, samples):
         cfg = self.cfg
         x = channelize(samples, cfg)
+        x_clean = channelize(self.reference[0], cfg) if self.reference is not None else None
         _, present, level = radiometer(x, cfg)
         self.samples = x
         self.present = present
@@ -196,6 +264,7 @@ class Receiver:
         slow_level = 0.0
         y_prev = 0j
         det_prev_present = False
+        psi = 0.0
 
         # framer state
         history = np.zeros(HISTORY, dtype=complex)
@@ -207,6 +276,8 @@ class Receiver:
         last_present = False
         half = np.zeros(cfg.rows * cfg.cols, dtype=complex)
         tags = np.zeros(cfg.rows * cfg.cols, dtype=bool)
+        prime = np.zeros(cfg.rows * cfg.cols, dtype=complex)
+        coherent = np.zeros(cfg.rows * cfg.cols, dtype=complex)
         current = None
         length = cfg.rows * cfg.cols
         post_len = len(cfg.postamble)
@@ -233,6 +304,7 @@ class Receiver:
             burst_fell = last_track and not mode_track
             k = int(pos // 8) - 1
             mu = pos % 8
+            symbol_pos = pos
             x_minus = farrow(x[k - 1], x[k], x[k + 1], x[k + 2], mu)
             x_plus = farrow(x[k + 1], x[k + 2], x[k + 3], x[k + 4], mu)
             sym_present = bool(present[n])
@@ -299,8 +371,22 @@ class Receiver:
             y = x_plus + x_minus * np.exp(1j * phi)
             d = y * np.conj(y_prev)
             y_prev = y
-            d1 = d / 2.0 ** max(np.floor(slow_level + 0.5) - 1, 0)
+            shift = max(np.floor(slow_level + 0.5) - 1, 0)
+            d1 = d / 2.0 ** shift
             soft = d1 * np.exp(-2j * phi)
+
+            # second-pass input and coherent reference
+            psi -= 2 * phi
+            y_prime = y * np.exp(1j * psi) / 2.0 ** (shift / 2)
+            coherent_soft = soft
+            if x_clean is not None:
+                sent = self._true_symbol(symbol_pos)
+                if sent is not None:
+                    y_clean = (farrow(x_clean[k + 1], x_clean[k + 2], x_clean[k + 3], x_clean[k + 4], mu)
+                               + farrow(x_clean[k - 1], x_clean[k], x_clean[k + 1], x_clean[k + 2], mu)
+                               * np.exp(1j * phi))
+                    coherent_soft = (y * np.conj(y_clean) * np.exp(0.25j * np.pi * sent)
+                                     / 2.0 ** shift)
             self.trace.phi.append(phi)
             self.trace.soft.append(soft)
 
@@ -314,7 +400,7 @@ class Receiver:
                     block_index = 0
                     block_count = 0
                     fade_run = 0
-                    current = BurstOut(END_NORMAL, [], [], [], j)
+                    current = {name: BurstOut(END_NORMAL, [], [], [], j) for name in self.decoded}
             else:
                 closed = False
                 if sym_present:
@@ -335,11 +421,14 @@ class Receiver:
                 else:
                     half[block_index] = soft
                     tags[block_index] = not sym_present
+                    prime[block_index] = y_prime
+                    coherent[block_index] = coherent_soft
                     if block_index == length - 1:
-                        bits, fade, mismatch = self._decode(half, tags)
-                        current.bits.append(bits)
-                        current.fade.append(fade)
-                        current.mismatch.append(mismatch)
+                        decoded = self._decode(half, tags, prime, coherent)
+                        for name, (bits, fade, mismatch) in decoded.items():
+                            current[name].bits.append(bits)
+                            current[name].fade.append(fade)
+                            current[name].mismatch.append(mismatch)
                         block_count += 1
                         block_index = 0
                     else:
@@ -363,17 +452,19 @@ class Receiver:
         c, a = correlate(history, pattern)
         return c > 0 and 16 * c >= threshold * a and a >= 8 * len(pattern)
 
-    def _close(self, burst, cause, symbol):
-        burst.cause = cause
-        burst.close_symbol = symbol
-        for name in ("bits", "fade", "mismatch"):
-            parts = getattr(burst, name)
-            setattr(burst, name, np.concatenate(parts) if parts else np.zeros(0, dtype=np.int64))
-        self.bursts.append(burst)
+    def _close(self, bursts, cause, symbol):
+        for name, burst in bursts.items():
+            burst.cause = cause
+            burst.close_symbol = symbol
+            for part in ("bits", "fade", "mismatch"):
+                pieces = getattr(burst, part)
+                setattr(burst, part, np.concatenate(pieces) if pieces else np.zeros(0, dtype=np.int64))
+            self.decoded[name].append(burst)
         return True
 
 
-def receive(samples, cfg, doppler_hz=None, centres=None, level=None):
-    rx = Receiver(cfg, doppler_hz, centres, level)
+def receive(samples, cfg, doppler_hz=None, centres=None, level=None, second_pass=(),
+            reference=None):
+    rx = Receiver(cfg, doppler_hz, centres, level, second_pass, reference)
     rx.run(samples)
     return rx
