@@ -141,8 +141,8 @@ PASS_1 = "pass 1"
 COHERENT = "coherent"
 
 
-def second_pass_name(span):
-    return "pass 2 L=%d" % span
+def second_pass_name(span, sent=False):
+    return "pass 2 L=%d" % span + (" sent points" if sent else "")
 
 
 def redetect(prime, points, tags, span):
@@ -182,8 +182,9 @@ class Receiver:
     Each block is also decoded by the second pass for every span in
     second_pass, and with coherent soft symbols when reference is given
     (noise-free input samples, and the first symbol centre and differential
-    symbols of each burst). These decodings share the framing of pass 1 and
-    go to decoded[name]. bursts is the pass-1 output.
+    symbols of each burst). With both, the second pass is also run from the
+    sent points in place of pass 1's decisions. These decodings share the
+    framing of pass 1 and go to decoded[name]. bursts is the pass-1 output.
     """
 
     def __init__(self, cfg, doppler_hz=None, centres=None, level=None, second_pass=(),
@@ -200,12 +201,14 @@ class Receiver:
             self.decoded[second_pass_name(span)] = []
         if reference is not None:
             self.decoded[COHERENT] = []
+            for span in self.second_pass:
+                self.decoded[second_pass_name(span, sent=True)] = []
         self.bursts = self.decoded[PASS_1]
         self.fade_onsets = 0
 
     # DECODER
 
-    def _decode(self, half, tags, prime, coherent):
+    def _decode(self, half, tags, prime, coherent, sent):
         cfg = self.cfg
         length = cfg.rows * cfg.cols
         order = np.array([(i % cfg.rows) * cfg.cols + i // cfg.rows for i in range(length)])
@@ -227,6 +230,9 @@ class Receiver:
             result[second_pass_name(span)] = decode(np.where(valid, u, half))[0]
         if self.reference is not None:
             result[COHERENT] = decode(coherent)[0]
+            for span in self.second_pass:
+                u, valid = redetect(prime, sent, tags, span)
+                result[second_pass_name(span, sent=True)] = decode(np.where(valid, u, half))[0]
         return result
 
     def _true_symbol(self, pos):
@@ -278,6 +284,7 @@ class Receiver:
         tags = np.zeros(cfg.rows * cfg.cols, dtype=bool)
         prime = np.zeros(cfg.rows * cfg.cols, dtype=complex)
         coherent = np.zeros(cfg.rows * cfg.cols, dtype=complex)
+        sent_points = np.zeros(cfg.rows * cfg.cols, dtype=np.int64)
         current = None
         length = cfg.rows * cfg.cols
         post_len = len(cfg.postamble)
@@ -379,6 +386,7 @@ class Receiver:
             psi -= 2 * phi
             y_prime = y * np.exp(1j * psi) / 2.0 ** (shift / 2)
             coherent_soft = soft
+            sent = None
             if x_clean is not None:
                 sent = self._true_symbol(symbol_pos)
                 if sent is not None:
@@ -423,8 +431,9 @@ class Receiver:
                     tags[block_index] = not sym_present
                     prime[block_index] = y_prime
                     coherent[block_index] = coherent_soft
+                    sent_points[block_index] = 0 if sent is None else sent
                     if block_index == length - 1:
-                        decoded = self._decode(half, tags, prime, coherent)
+                        decoded = self._decode(half, tags, prime, coherent, sent_points)
                         for name, (bits, fade, mismatch) in decoded.items():
                             current[name].bits.append(bits)
                             current[name].fade.append(fade)

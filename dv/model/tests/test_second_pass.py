@@ -96,7 +96,8 @@ def test_second_pass_and_coherent_decode_a_clean_burst():
     point, rx = ber.run_float(fmt, chan, np.concatenate([[0], samples]),
                               second_pass=(1, 2, 3), clean=np.concatenate([[0], clean[0]]))
     assert set(rx.decoded) == {float_rx.PASS_1, float_rx.COHERENT, "pass 2 L=1",
-                               "pass 2 L=2", "pass 2 L=3"}
+                               "pass 2 L=2", "pass 2 L=3", "pass 2 L=1 sent points",
+                               "pass 2 L=2 sent points", "pass 2 L=3 sent points"}
     for name, bursts in rx.decoded.items():
         assert len(bursts) == 1, name
         assert bursts[0].cause == float_rx.END_NORMAL, name
