@@ -142,7 +142,11 @@ order. The same module runs both receivers on one set of input samples::
 The seed S sets the sync word, the postamble and the stimulus, and B is the
 least number of payload bits per point. ``--histogram`` adds the soft-value
 histogram, and ``--true-offset``, ``--true-timing`` and ``--true-level``
-replace an estimate of the floating-point receiver by the truth. Every figure
+replace an estimate of the floating-point receiver by the truth.
+``--second-pass L`` also decodes every block by the decoder's second pass with
+span L (several spans may be given), ``--coherent`` also decodes it with
+coherent soft symbols from the true channel, and ``--breakdown`` prints where
+the errors of each decoding are. Every figure
 below was measured with this command at 9,600 sym/s, 11 dB and a carrier
 offset of Rs/16 under fading unless the text says otherwise. A "10-seed" figure
 is the sum over seeds 1 to 10 at B = 20,000 (20 bursts of 1,008 bits each).
@@ -260,12 +264,190 @@ the bit-exact one, so the fixed-point loss is 0.02 dB against the bound of
 0.3 dB. The number of missed bursts does not fall with Eb/N0, and with them
 counted as errors the BER stays between 6e-3 and 1.2e-2.
 
+Decoder second pass
+-------------------
+
+A decision-aided second pass was proposed for the decoder. Pass 1 decodes d
+as today. A re-detection then strips pass 1's decoded points from y′ (the
+pseudo-matched filter output turned back by the running Doppler phase ψ),
+averages the result over L symbols either side of each differential product
+and hands the new soft symbols u to pass 2, which is delivered. The
+floating-point receiver runs it as proposed (``redetect()`` in
+``float_rx.py``). The soft symbol u is divided by the product of the two
+neighbour counts, so that a nominal u has the magnitude of d, and a symbol
+with no usable neighbour on one side keeps d. Every block of a point is
+decoded by pass 1, by pass 2 for each span and coherently, all on the same
+framing, so the decodings differ only in their soft symbols.
+
+The test ``test_second_pass.py`` checks that u does not depend on pass 1's
+decision at its own symbol. One wrong decision (2 sent, 3 decided) is planted
+in a noise-free block, and u at that symbol must have the sent angle for L = 1
+to 3. The same test shows that the earlier estimate, with z summed over i−2,
+i−1, i+1 and i+2 against a reference at i−1, puts u at 120.4° and decodes the
+wrong point.
+
+Coherent bound
+~~~~~~~~~~~~~~
+
+``--coherent`` gives the decoder the soft symbol y·conj(y°)·e^(jπm/4) on every
+payload symbol, where y° is the pseudo-matched filter output of the
+noise-free input at the same symbol centre and Doppler estimate, and m is the
+sent differential symbol. This is coherent detection with the true complex
+gain of each symbol and a correct reference symbol, which is the limit that a
+decision-aided pass approaches with correct decisions and an exact channel
+estimate. Its soft symbol carries the noise of one symbol, where d carries
+the noise of two.
+
+Where the errors are
+~~~~~~~~~~~~~~~~~~~~
+
+``--breakdown`` sorts the sent bursts of a point by how their delivered burst
+ended, or why they were missed, and an opening is compared with the true last
+symbol of the sync word. Each block of a NORMAL burst is scored with the mean
+shadowing S over its 128 symbols, as the channel model applied it. For pass 1,
+the receiver as specified:
+
+==============================================  =========  =========  ==========  ==========
+pass 1                                          10 seeds   10 seeds   600 bursts  600 bursts
+                                                11 dB      14 dB      11 dB       14 dB
+==============================================  =========  =========  ==========  ==========
+bursts sent                                     200        200        600         600
+NORMAL bursts, bit errors in them               198, 980   199, 59    594, 3,021  595, 322
+ended early, bits missing from them             none       none       2, 0        1, 0
+opened at a wrong symbol                        0          0          0           0
+missed, never opened                            2          1          4           4
+failing blocks of NORMAL bursts                 69 of 792  9 of 796   217 of      25 of
+                                                                      2,376       2,380
+mean shadowing of all blocks (dB)               −0.29      −0.30      −0.40       −0.41
+mean shadowing of failing blocks (dB)           −3.01      −4.14      −2.93       −4.30
+blocks below −3 dB, share of all blocks         7.2%       7.3%       6.6%        6.7%
+blocks below −3 dB, share of failing blocks     48%        100%       44%         84%
+share of bit errors in blocks below −3 dB       60%        100%       60%         94%
+==============================================  =========  =========  ==========  ==========
+
+Every bit error lies in a NORMAL burst. The bursts that ended early ended
+NO_POSTAMBLE after all four blocks and delivered every bit correctly, no burst
+was opened at a wrong symbol, and no burst ended LOST or TRUNCATED. The
+bursts that were missed were never opened, since no burst opened within 4
+symbols of them, and their number (3 or 4 of 600) does not fall with Eb/N0.
+So there is no
+cheaper cause of the bit errors to remove first. The errors are decoding
+errors, and they gather in the shadowing dips. Blocks whose mean shadowing is
+below −3 dB are about 7% of all blocks but hold 60% of the bit errors at
+11 dB and 94% at 14 dB. The missed bursts are the only loss outside the
+decoder, and they make the whole difference between the two BER columns
+below.
+
+Results
+~~~~~~~
+
+The command was the one above with ``--second-pass 1 2 3 --coherent
+--breakdown``, on the 600 bursts (seeds 1 to 6 at B = 100,000) and on the ten
+seeds. BER over the detected bursts, 600 bursts:
+
+==========  ==========  ==========  ==========  ==========  ==========
+Eb/N0 (dB)  pass 1      pass 2      pass 2      pass 2      coherent
+                        L = 1       L = 2       L = 3
+==========  ==========  ==========  ==========  ==========  ==========
+11          5.03e-3     7.74e-3     2.17e-2     4.95e-2     1.08e-4
+12          2.06e-3     3.16e-3     1.18e-2     3.25e-2     5.8e-5
+13          8.2e-4      1.80e-3     6.40e-3     2.20e-2     5.8e-5
+14          5.4e-4      1.10e-3     4.16e-3     1.44e-2     7.8e-5
+1e-3 at     12.79 dB    above 14    above 14    above 14    below 11
+==========  ==========  ==========  ==========  ==========  ==========
+
+The same with the bits of missed bursts counted as errors:
+
+==========  ==========  ==========  ==========  ==========  ==========
+Eb/N0 (dB)  pass 1      pass 2      pass 2      pass 2      coherent
+                        L = 1       L = 2       L = 3
+==========  ==========  ==========  ==========  ==========  ==========
+11          1.17e-2     1.44e-2     2.82e-2     5.90e-2     6.77e-3
+12          8.7e-3      9.81e-3     1.84e-2     4.05e-2     6.72e-3
+13          5.8e-3      6.79e-3     1.14e-2     2.85e-2     5.06e-3
+14          7.2e-3      7.76e-3     1.08e-2     2.10e-2     6.74e-3
+==========  ==========  ==========  ==========  ==========  ==========
+
+Every decoding detected 596, 596, 597 and 596 of 600 bursts, except pass 2
+with L = 3 (594, 595, 596 and 596), which decoded some bursts so badly that
+fewer than 3/4 of their bits matched. The ten seeds agree:
+
+==========  ==========  ==========  ==========  ==========  ==========
+Eb/N0 (dB)  pass 1      pass 2      pass 2      pass 2      coherent
+                        L = 1       L = 2       L = 3
+==========  ==========  ==========  ==========  ==========  ==========
+11          4.91e-3     6.20e-3     1.93e-2     4.44e-2     9.5e-5
+12          1.64e-3     2.25e-3     9.66e-3     2.91e-2     1.5e-5
+13          7.9e-4      1.10e-3     5.05e-3     1.88e-2     1.5e-5
+14          2.9e-4      6.0e-4      2.56e-3     1.19e-2     0
+1e-3 at     12.68 dB    13.16 dB    above 14    above 14    below 11
+==========  ==========  ==========  ==========  ==========  ==========
+
+With the bits of missed bursts counted, the ten seeds give 1.49e-2 (pass 1),
+1.61e-2, 2.91e-2 and 5.40e-2 (L = 1 to 3) and 1.01e-2 (coherent) at 11 dB,
+from 198 of 200 bursts.
+
+The second pass loses at every span. At L = 1 it reaches 1e-3 about 0.5 dB
+later than pass 1 on the ten seeds and not by 14 dB on the 600 bursts, and
+wider spans lose more. We therefore do not build it. The coherent bound,
+about 1e-4 at 11 dB, shows that detection and not the code or the framing
+holds the loss, so a better detector remains the way to the target.
+
+Why the second pass loses
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two diagnostics isolate the causes on the ten seeds. ``--true-offset`` gives
+the receiver the true carrier offset, and with ``--coherent`` the second pass
+is also run from the sent points in place of pass 1's decisions (the rows
+"sent points"). BER over the detected bursts at 11 dB, and the Eb/N0 at
+1e-3:
+
+==============================  ==========  ==========  ==========  ==========
+10 seeds                        pass 1      pass 2      pass 2      pass 2
+                                            L = 1       L = 2       L = 3
+==============================  ==========  ==========  ==========  ==========
+estimated offset                4.91e-3     6.20e-3     1.93e-2     4.44e-2
+                                12.68 dB    13.16 dB    above 14    above 14
+estimated offset, sent points               3.14e-3     1.57e-2     4.31e-2
+                                            12.89 dB    above 14    above 14
+true offset                     3.92e-3     3.83e-3     5.79e-3     8.25e-3
+                                12.25 dB    12.14 dB    12.77 dB    above 14
+true offset, sent points                    3.3e-4      8.1e-4      1.60e-3
+                                            below 11    below 11    floor
+==============================  ==========  ==========  ==========  ==========
+
+The "floor" entry stays between 1.2e-3 and 1.6e-3 from 11 to 14 dB, and L = 2
+with sent points stays near 4e-4 from 12 to 14 dB. We read three causes from
+the table:
+
+* The Doppler estimate. ψ accumulates −2φ on every symbol, so y′ turns by
+  twice the sum of the estimate's errors, and F and P, about L + 1 symbols
+  apart, differ by L + 1 times the error that one product d sees. Even with
+  the sent points, the second pass with the estimated offset reaches 1e-3
+  later than pass 1. The 64-symbol Doppler average is good enough for d but not for
+  a reference spread over several symbols.
+* Pass 1's decisions. With the true offset, the sent points would bring L = 1
+  to 3.3e-4 at 11 dB, but pass 1's own decisions gain only 0.1 dB. Pass 2 is
+  needed exactly in the blocks where pass 1 failed, and there pass 1's wrong
+  points turn the reference of the 2L + 2 neighbours of each wrong symbol,
+  which spreads over the block through the interleaver.
+* The Doppler spread. With both helps, the result worsens from L = 1 to L = 3
+  and L = 3 floors, because the scattered part of the channel changes over
+  the 2L + 2 symbols of an average (f_D·T = 0.043).
+
+A second pass could only approach the bound with a reference that does not
+integrate the Doppler estimate, for example a frequency estimate of its own
+from the data-stripped z of the block, and with pass 1's errors kept out of
+the reference. Neither was measured.
+
 Status against the targets
 --------------------------
 
 * BER. Not met. With the receiver as specified the BER at 11 dB is 5.0e-3
   in the floating-point receiver and 5.3e-3 in the bit-exact one, and
-  1e-3 is reached about 1.8 dB higher.
+  1e-3 is reached about 1.8 dB higher. The proposed second pass of the decoder
+  loses against pass 1 at every span and is not built (see Decoder second
+  pass).
 * Fixed against float. Met in the models (0.02 dB). The design is measured
   by the top-level harness.
 * Preamble detection. 596 of 600 bursts at 11 dB (99.3%).
