@@ -338,6 +338,10 @@ below −3 dB are about 7% of all blocks but hold 60% of the bit errors at
 decoder, and they make the whole difference between the two BER columns
 below.
 
+The missed bursts are also shadowing dips. At 11 dB on the 600 bursts the
+sync word of every one of the 4 had a mean shadowing below −3 dB (−5.5 dB on
+average), against 61 of the 600 sent bursts.
+
 Results
 ~~~~~~~
 

@@ -170,6 +170,7 @@ def breakdown(fmt, chan, rx, bursts, point):
 
     Every burst is sorted by how it ended or was missed, and every sent block
     of a NORMAL burst is tallied with the mean shadowing over its symbols.
+    Sent and missed bursts are also tallied by the shadowing of their sync word.
     Openings are measured in symbols from the true end of the sync word.
     """
     counts = Counter()
@@ -192,10 +193,17 @@ def breakdown(fmt, chan, rx, bursts, point):
         opened = offsets.get(number, [])
         wrong = any(offset != 0 for offset in opened)
         counts["wrong_open"] += wrong
+        sync_shadow = None
+        if placement.shadow_db is not None:
+            sync_shadow = float(np.mean(placement.shadow_db[fmt.sync_start:fmt.payload_start]))
+            counts["sync_dip"] += sync_shadow < SHADOW_DIP_DB
         if point.matches[number] is None:
             kind = "wrong_open" if wrong else ("opened" if opened else "never_opened")
             counts["missed_" + kind] += 1
             counts["missed_bits_" + kind] += wanted.size
+            if sync_shadow is not None:
+                counts["missed_sync_shadow_sum"] += sync_shadow
+                counts["missed_sync_dip"] += sync_shadow < SHADOW_DIP_DB
             continue
         got = np.asarray(bursts[point.matches[number]].bits)
         cause = END_CAUSES[bursts[point.matches[number]].cause]
