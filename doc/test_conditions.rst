@@ -439,6 +439,13 @@ the table:
   and L = 3 floors, because the scattered part of the channel changes over
   the 2L + 2 symbols of an average (f_D·T = 0.043).
 
+The same holds without fading. On AWGN (seed 1, the command without
+``--fading``), pass 1 has 27 errors in 20,160 bits at 8 dB and none at 9 dB,
+while pass 2 has 197 and 48 at L = 1 and 634 and 322 at L = 2. With
+``--true-offset`` at 8 dB the three decodings are even (19, 21 and 19
+errors), so with an exact offset the second pass neither gains nor loses
+there, and the loss above comes from the Doppler estimate.
+
 A second pass could only approach the bound with a reference that does not
 integrate the Doppler estimate, for example a frequency estimate of its own
 from the data-stripped z of the block, and with pass 1's errors kept out of
