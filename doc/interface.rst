@@ -129,7 +129,7 @@ records the commit stamp n_c in the channel's COMMIT_STAMP register.
 Coefficient RAM
 ~~~~~~~~~~~~~~~
 
-Tap t of bank b is at 0x1000 + 0x100·b + 4·t (b < 8, t < 64), RW, 18 bits
+Tap t of bank b is at 0x1000 + 0x400·b + 4·t (b < 8, t < 256), RW, 18 bits
 signed in [17:0]; reads return the value sign-extended to 32 bits. There is
 no reset value. A write to a locked bank is refused.
 

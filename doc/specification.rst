@@ -197,14 +197,17 @@ at a restart.
 FIR decimator
 ~~~~~~~~~~~~~
 
-The FIR has 64 taps h[0..63] of 18 bits signed from the channel's coefficient
-bank. With x_j the CIC output j of the channel (zero before the restart), an
-output is computed after each CIC output j with j mod D = D − 1, where D is the
-decimation of the channel's rate::
+The FIR of a channel at decimation D has N = 32·D taps of 18 bits signed,
+h[0..N−1], the first N taps of the channel's coefficient bank. That is 256
+taps at 2,400, 128 at 4,800 and 64 at 9,600 sym/s, so the filter spans 8
+symbols at every rate. With x_j the CIC output j of the channel (zero before
+the restart), an output is computed after each CIC output j with
+j mod D = D − 1::
 
-   acc = sum over t = 0..63 of h[t]·x_(j−t)      (exact, 40 bits)
+   acc = sum over t = 0..N−1 of h[t]·x_(j−t)      (exact, 42 bits)
    y   = sat(R(acc, 17), 16)
 
+The accumulator needs 42 bits because 256 full-scale products exceed 2^39.
 The outputs form the channel's 4-sps sample stream x_n (16-bit I and Q).
 Each CIC output enters the channel's delay line only when the FIR takes it
 from its input queue, so a backlog never overwrites a tap that an earlier
@@ -215,7 +218,8 @@ coefficient design and loaded by the host.
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
 
-There are 8 banks of 64 taps. A bank named by any channel's active
+There are 8 banks of 256 taps. A channel at 4,800 or 9,600 sym/s uses the
+first 128 or 64 taps of its bank. A bank named by any channel's active
 configuration (while that channel is enabled), by the configuration that an
 APPLY marker replaced (until that marker is retired), or by any channel's
 shadow set whose SH_CTRL word has been written since reset is locked, and a

@@ -43,9 +43,9 @@
 
 /* Coefficient RAM: tap t of bank b */
 #define RDM_COEF_BASE               0x1000u
-#define RDM_COEF_BANK_STRIDE        0x0100u
+#define RDM_COEF_BANK_STRIDE        0x0400u
 #define RDM_COEF_BANKS              8u
-#define RDM_COEF_TAPS               64u
+#define RDM_COEF_TAPS               256u
 #define RDM_COEF_MASK               0x0003FFFFu
 #define RDM_COEF(b, t)              (RDM_COEF_BASE + RDM_COEF_BANK_STRIDE * (b) + 4u * (t))
 
