@@ -4,7 +4,7 @@ import numpy as np
 from scipy.signal import lfilter
 
 from . import tcm, tx
-from .coeffs import FIR_DECIM
+from .coeffs import FIR_DECIM, TAPS_PER_DECIM
 
 CORDIC_GAIN = 1.6467602581210654
 CIC_SHIFT = 14
@@ -83,7 +83,8 @@ def cic(mixed):
 
 def fir(cic_out, taps, symbol_rate):
     decim = FIR_DECIM[symbol_rate]
-    full = np.convolve(cic_out, np.asarray(taps, dtype=float))[:cic_out.size]
+    taps = np.asarray(taps, dtype=float)[:TAPS_PER_DECIM * decim]
+    full = np.convolve(cic_out, taps)[:cic_out.size]
     return full[decim - 1::decim] / 2.0 ** COEF_FRAC
 
 

@@ -4,7 +4,7 @@ from rdm_model.fixed import chan
 
 
 def impulse(tap, value=1 << 17):
-    taps = np.zeros(64, dtype=np.int64)
+    taps = np.zeros(chan.BANK_TAPS, dtype=np.int64)
     taps[tap] = value
     return taps
 
@@ -39,7 +39,7 @@ def test_fir_delay_and_saturation():
     assert np.all(fir[:, 1:] == delayed[1::2])
     assert outs.shape[0] == fir.shape[0]
 
-    big = np.full(64, (1 << 17) - 1, dtype=np.int64)
+    big = np.full(chan.BANK_TAPS, (1 << 17) - 1, dtype=np.int64)
     _, _, fir = constant_run(20000, -20000, 800, big, decim=2)
     assert fir[-1, 1] == 32767 and fir[-1, 2] == -32768
 
@@ -56,7 +56,7 @@ def test_cic_extremes_fit():
 def test_chunks_match_one_pass():
     rng = np.random.default_rng(5)
     iq = rng.integers(-20000, 20000, (3000, 2))
-    taps = rng.integers(-4000, 4000, 64)
+    taps = rng.integers(-4000, 4000, chan.BANK_TAPS)
     whole = chan.Channelizer(0x0ABCDEF1, 77, taps, 8, 0).process(iq)
     split = chan.Channelizer(0x0ABCDEF1, 77, taps, 8, 0)
     parts = [split.process(iq[a:b]) for a, b in ((0, 1), (1, 700), (700, 701), (701, 3000))]
@@ -99,8 +99,9 @@ def test_apply_keeps_phase_and_enable_starts_at_zero():
 def test_cic_and_fir_against_direct_convolution():
     rng = np.random.default_rng(11)
     iq = rng.integers(-32768, 32768, (2400, 2))
-    taps = rng.integers(-30000, 30000, 64)
+    taps = rng.integers(-30000, 30000, chan.BANK_TAPS)
     channelizer = chan.Channelizer(0x2468ACE0, 0x1000, taps, 4, 0)
+    used = taps[:128]
     mix, cic, fir = channelizer.process(iq)
     kernel = np.ones(8, dtype=np.int64)
     for _ in range(3):
@@ -110,5 +111,41 @@ def test_cic_and_fir_against_direct_convolution():
         full = np.convolve(mix[:, rail], kernel)[:mix.shape[0]]
         direct = (full[7::8] + (1 << 13)) >> 14
         assert np.array_equal(cic[:, rail], direct)
-        acc = np.convolve(direct, taps)[:direct.size][3::4]
+        acc = np.convolve(direct, used)[:direct.size][3::4]
         assert np.array_equal(fir[:, rail], np.clip((acc + (1 << 16)) >> 17, -32768, 32767))
+
+
+def test_filter_length_follows_the_rate():
+    # the first 32·D taps of the bank are used, so a tap just past them has no effect
+    for decim, length in ((8, 256), (4, 128), (2, 64)):
+        rng = np.random.default_rng(decim)
+        iq = rng.integers(-20000, 20000, (8 * 4 * length, 2))
+        last = impulse(length - 1)
+        past = last.copy()
+        past[length:] = 77777
+        _, cic, fir = chan.Channelizer(0, 0, last, decim, 0).process(iq)
+        _, _, fir_past = chan.Channelizer(0, 0, past, decim, 0).process(iq)
+        assert np.array_equal(fir, fir_past)
+        delayed = np.concatenate([np.zeros((length - 1, 2), dtype=np.int64), cic[:, 1:]])
+        assert np.array_equal(fir[:, 1:], delayed[decim - 1::decim][:fir.shape[0]])
+    with np.testing.assert_raises(ValueError):
+        chan.Channelizer(0, 0, np.ones(64, dtype=np.int64), 4, 0)
+
+
+def test_v4_full_taps_do_not_wrap():
+    # every tap +131,071 and full-scale input at an NCO phase of 1/8 turn, at 2,400 sym/s
+    taps = np.full(chan.BANK_TAPS, (1 << 17) - 1, dtype=np.int64)
+    eighth = 1 << 29
+    for q, sign in ((32767, 1), (-32767, -1)):
+        channelizer = chan.Channelizer(0, eighth, taps, 8, 0)
+        mix, cic, fir = channelizer.process(np.tile([32767, q], (8 * 8 * 300, 1)))
+        rail = 1 if sign > 0 else 2
+        settled = cic[-1, rail]
+        assert np.all(cic[-256:, rail] == settled) and sign * settled > 19000
+        exact = sum(int(t) * int(settled) for t in taps)
+        assert abs(exact) > 1 << 39 and abs(exact) < 1 << 41
+
+        # a 40-bit sum would wrap to the other sign and saturate the wrong way
+        wrapped = ((exact + (1 << 39)) & ((1 << 40) - 1)) - (1 << 39)
+        assert np.sign(wrapped) == -sign
+        assert fir[-1, rail] == (32767 if sign > 0 else -32768)

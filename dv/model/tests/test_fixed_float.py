@@ -8,6 +8,7 @@ from rdm_model import float_rx
 from rdm_model.fixed import channel_rx, shadow
 
 BOUND_DEGREES = 4.0
+STEP_SLACK = 1          # eighths of a sample
 
 
 @pytest.mark.parametrize("rate, offset", [(2400, 100.0), (4800, -500.0), (9600, 1200.0)])
@@ -23,7 +24,9 @@ def test_angle_of_d2_follows_the_float_receiver(rate, offset):
     worst = 0.0
     for symbol, soft in fixed.symbols:
         j = symbol.j
-        if j >= len(reference.pos) or reference.pos[j] != symbol.pos:
+        # Votes taken on a timing wave near zero can differ, which moves one loop a step
+        # from the other for a while, so a symbol one step away is still compared.
+        if j >= len(reference.pos) or abs(reference.pos[j] - symbol.pos) > STEP_SLACK:
             continue
         if not (symbol.present and reference.present[j]) or math.hypot(*soft.d2) < 12:
             continue

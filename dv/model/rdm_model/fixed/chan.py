@@ -9,7 +9,9 @@ CIC_MASK = (1 << CIC_WIDTH) - 1
 CIC_ORDER = 4
 CIC_DECIM = 8
 CIC_SHIFT = 14
-FIR_TAPS = 64
+BANK_TAPS = 256
+TAPS_PER_DECIM = 32
+FIR_ACC_WIDTH = 42
 FIR_SHIFT = 17
 SAMPLE_WIDTH = 16
 
@@ -26,6 +28,11 @@ def mixer(iq, phase):
     return np.stack([rnd_array(x, 2), rnd_array(y, 2)], axis=1)
 
 
+def fir_length(decim):
+    """Taps of the FIR at a decimation, 32·D, taken from the start of the bank."""
+    return TAPS_PER_DECIM * int(decim)
+
+
 class Channelizer:
     """NCO, mixer, CIC and FIR of one channel under one active set.
 
@@ -35,16 +42,19 @@ class Channelizer:
     def __init__(self, freq, phase, taps, decim, restart):
         self.freq = int(freq) & PHASE_MASK
         self.phase = int(phase) & PHASE_MASK
-        self.taps = np.asarray(taps, dtype=np.int64)
-        if self.taps.size != FIR_TAPS:
-            raise ValueError("FIR needs %d taps" % FIR_TAPS)
         self.decim = int(decim)
+        self.length = fir_length(self.decim)
+        taps = np.asarray(taps, dtype=np.int64)
+        if taps.size < self.length or taps.size > BANK_TAPS:
+            raise ValueError("FIR at decimation %d needs %d taps of a bank of %d, got %d"
+                             % (self.decim, self.length, BANK_TAPS, taps.size))
+        self.taps = taps[:self.length]
         self.restart = int(restart)
         self.count = 0
         self.cic_count = 0
         self.integrators = np.zeros((CIC_ORDER, 2), dtype=np.int64)
         self.delays = np.zeros((CIC_ORDER, 2), dtype=np.int64)
-        self.line = np.zeros((FIR_TAPS - 1, 2), dtype=np.int64)
+        self.line = np.zeros((self.length - 1, 2), dtype=np.int64)
 
     def process(self, iq):
         """Run the next input samples; returns (mix, cic, fir) as (stamp, I, Q) arrays."""
@@ -84,13 +94,15 @@ class Channelizer:
         m = cic.shape[0]
         j = self.cic_count + np.arange(m, dtype=np.int64)
         full = np.concatenate([self.line, cic], axis=0)
-        self.line = full[-(FIR_TAPS - 1):]
+        self.line = full[-(self.length - 1):]
         self.cic_count += m
         out_at = np.flatnonzero(j % self.decim == self.decim - 1)
         if out_at.size:
-            windows = np.lib.stride_tricks.sliding_window_view(full, FIR_TAPS, axis=0)
-            windows = windows[out_at]                       # (outputs, 2, 64), oldest first
+            windows = np.lib.stride_tricks.sliding_window_view(full, self.length, axis=0)
+            windows = windows[out_at]                       # (outputs, 2, N), oldest first
             acc = windows @ self.taps[::-1]
+            if np.abs(acc).max() >= 1 << (FIR_ACC_WIDTH - 1):
+                raise OverflowError("FIR sum exceeds %d bits" % FIR_ACC_WIDTH)
             fir = np.clip(rnd_array(acc, FIR_SHIFT), -(1 << 15), (1 << 15) - 1)
         else:
             fir = np.zeros((0, 2), dtype=np.int64)
@@ -106,7 +118,7 @@ def run_channel(samples, injections, banks, chunk=1 << 16):
 
     samples: (N, 2) accepted input samples, line n has stamp n.
     injections: (sample, fields, flush) in sample order, fields with ENABLE,
-    RATE, BANK and FREQ. banks: bank number to 64 taps.
+    RATE, BANK and FREQ. banks: bank number to its taps (at most 256).
     Returns (items, mix, cic): items as ("DATA", stamp, I, Q) or
     ("APPLY", stamp, flush); mix and cic as (stamp, I, Q) arrays.
     """

@@ -113,7 +113,7 @@ def run(samples, commands, banks, channel=0, trace=False, retire_margin=RETIRE_M
 
     samples: (N, 2) accepted input samples (I, Q), line n has stamp n.
     commands: (n_c, "COMMIT" or "FLUSH", shadow set) in stamp order; a set is a
-    dict of interface fields or the 12 shadow words. banks: bank to 64 taps.
+    dict of interface fields or the 12 shadow words. banks: bank to its taps (at most 256).
     Rate budget and page pool checks are left to the caller.
     """
     samples = np.asarray(samples, dtype=np.int64).reshape(-1, 2)

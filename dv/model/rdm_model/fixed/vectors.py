@@ -10,6 +10,9 @@ from .frm import NORMAL, TRUNCATED
 BUILDS = {"large": (48, 96), "small": (8, 16)}      # NUM_CH, RATE_BUDGET
 ID_VALUE = 0x52444D01
 COEF_BASE = 0x1000
+COEF_STRIDE = 0x400
+COEF_BANKS = 8
+BANK_TAPS = chan.BANK_TAPS
 CHANNEL_BASE = 0x4000
 COMMAND = 0x14
 COMMIT_BIT = 1 << 8
@@ -45,14 +48,19 @@ def s_min(sweep, units, build="large"):
     return max(sweep + 16, math.ceil(100 * units / budget))
 
 
+def coef_address(bank, tap):
+    return COEF_BASE + COEF_STRIDE * bank + 4 * tap
+
+
 def lowpass_taps(rate_code):
     """Windowed-sinc taps with a DC gain of 2^17, cut at 1.25 times the symbol rate."""
     rate = shadow.RATES[rate_code]
-    n = np.arange(chan.FIR_TAPS) - (chan.FIR_TAPS - 1) / 2.0
+    length = chan.fir_length(shadow.FIR_DECIM[rate_code])
+    n = np.arange(length) - (length - 1) / 2.0
     cutoff = 1.25 * rate / 76800.0
-    taps = np.sinc(2 * cutoff * n) * np.hamming(chan.FIR_TAPS)
+    taps = np.sinc(2 * cutoff * n) * np.hamming(length)
     fixed = np.round(taps / taps.sum() * (1 << 17)).astype(np.int64)
-    fixed[chan.FIR_TAPS // 2] += (1 << 17) - fixed.sum()
+    fixed[length // 2] += (1 << 17) - fixed.sum()
     return fixed
 
 
@@ -93,7 +101,7 @@ def test_signal(rng, count, tones, noise=2000.0, full_scale_run=64):
 def chan_cases(rng):
     """name: (samples, banks, injections per channel)."""
     banks = coefficient_banks()
-    banks[3] = np.full(64, (1 << 17) - 1, dtype=np.int64)   # DC gain 64, saturates the FIR
+    banks[3] = np.full(chan.BANK_TAPS, (1 << 17) - 1, dtype=np.int64)   # saturates the FIR
     cases = {}
 
     def setting(rate, bank, hertz, enable=1):
@@ -403,10 +411,11 @@ def write_top(directory, scenario, banks):
     write_lines(os.path.join(directory, "samples.txt"), "I Q", samples)
 
     # host accesses: ID, coefficients, then commands in stamp order
+    # A bank number past the last bank is the model's name for a later load of a real bank.
     apb = [(0, "R", 0x0000, ID_VALUE)]
-    for bank in sorted(banks):
+    for bank in sorted(b for b in banks if b < COEF_BANKS):
         for tap, value in enumerate(banks[bank]):
-            apb.append((0, "W", COEF_BASE + 0x100 * bank + 4 * tap, int(value) & 0xFFFFFFFF))
+            apb.append((0, "W", coef_address(bank, tap), int(value) & 0xFFFFFFFF))
     commands = sorted(((n_c, ch, kind, fields) for ch, lst in scenario.commands.items()
                        for n_c, kind, fields in lst), key=lambda command: command[:2])
     for n_c, ch, kind, fields in commands:
