@@ -14,8 +14,9 @@ from rdm_model import tx  # noqa: E402
 from rdm_model.channel import DeepFade, Fading  # noqa: E402
 from rdm_model.fixed import channel_rx, shadow  # noqa: E402
 from rdm_model.fixed.frm import CAUSE_NAMES, LOST, NO_POSTAMBLE, NORMAL, TRUNCATED  # noqa: E402
-from rdm_model.fixed.vectors import (BUILDS, CHANNEL_BASE, COEF_BASE, COMMAND,  # noqa: E402
-                                     COMMIT_BIT, Scenario, coefficient_banks, write_top)
+from rdm_model.fixed.vectors import (BANK_TAPS, BUILDS, CHANNEL_BASE, COEF_BASE,  # noqa: E402
+                                     COMMAND, COMMIT_BIT, Scenario, coef_address,
+                                     coefficient_banks, write_top)
 
 POOL_PAGES = {"large": 512, "small": 128}
 BAND_EDGE = 307200.0
@@ -398,14 +399,14 @@ def coefficient_traffic(rng, first, last, locked_banks, count):
     accesses = []
     for sample in sorted(int(s) for s in rng.integers(first, last, count)):
         bank = int(rng.integers(4, 8))
-        tap = int(rng.integers(0, 64))
+        tap = int(rng.integers(0, BANK_TAPS))
         value = int(rng.integers(-(1 << 17), 1 << 17))
-        address = COEF_BASE + 0x100 * bank + 4 * tap
+        address = coef_address(bank, tap)
         accesses.append((sample, "W", address, value & 0xFFFFFFFF, 0))
         accesses.append((sample, "R", address, value & 0xFFFFFFFF, 0))
         bank = int(rng.choice(locked_banks))
-        tap = int(rng.integers(0, 64))
-        address = COEF_BASE + 0x100 * bank + 4 * tap
+        tap = int(rng.integers(0, len(BANKS[bank])))
+        address = coef_address(bank, tap)
         accesses.append((sample, "W", address, (int(BANKS[bank][tap]) ^ 0x155) & 0x3FFFF, 1))
         accesses.append((sample, "R", address, int(BANKS[bank][tap]) & 0xFFFFFFFF, 0))
     return accesses

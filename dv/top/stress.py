@@ -23,9 +23,9 @@ from rdm_model.fixed import channel_rx, shadow  # noqa: E402
 from rdm_model.fixed.channel_rx import IDLE, WAIT_INJECT, TimingDependent  # noqa: E402
 from rdm_model.fixed.frm import LOST, NO_POSTAMBLE  # noqa: E402
 from rdm_model.fixed.timeline import UNKNOWN, Timeline  # noqa: E402
-from rdm_model.fixed.vectors import (BUILDS, CHANNEL_BASE, COEF_BASE, COMMAND,  # noqa: E402
-                                     COMMIT_BIT, FLUSH_BIT, ID_VALUE, Scenario, lowpass_taps,
-                                     write_lines)
+from rdm_model.fixed.vectors import (BANK_TAPS, BUILDS, CHANNEL_BASE, COEF_BANKS,  # noqa: E402
+                                     COEF_BASE, COMMAND, COMMIT_BIT, FLUSH_BIT, ID_VALUE,
+                                     Scenario, coef_address, lowpass_taps, write_lines)
 from scenarios import BANKS, ScenarioError, sps, variant  # noqa: E402
 
 # A burst's status word must leave within BOUND_CYCLES of the input sample that closed it,
@@ -717,7 +717,8 @@ def unmapped_address(rng, num_ch):
     if kind == 0:
         return 0x30 + 4 * int(rng.integers(0, (0x1000 - 0x30) // 4))
     if kind == 1:
-        return 0x1800 + 4 * int(rng.integers(0, (0x4000 - 0x1800) // 4))
+        end = coef_address(COEF_BANKS, 0)
+        return end + 4 * int(rng.integers(0, (CHANNEL_BASE - end) // 4))
     if kind == 2:
         ch = int(rng.integers(0, num_ch))
         offset = int(rng.choice([0x30, 0x34, 0x38, 0x3C] + [0x60 + 4 * n for n in range(8)]))
@@ -828,9 +829,9 @@ def global_accesses(rng, views, segments, build, banks, protected, claimed, tota
                                 both(t, "R", base + COUNTER_REGS[name], [0, 0])
                 elif kind == "spare":
                     for _ in range(int(rng.integers(1, 5))):
-                        tap = int(rng.integers(0, 64))
+                        tap = int(rng.integers(0, BANK_TAPS))
                         value = int(rng.integers(-(1 << 17), 1 << 17))
-                        address = COEF_BASE + 0x100 * SPARE_BANK + 4 * tap
+                        address = coef_address(SPARE_BANK, tap)
                         both(t, "W", address, [value, value])
                         both(t, "R", address, [value, value])
                 elif kind == "locked":
@@ -843,14 +844,14 @@ def global_accesses(rng, views, segments, build, banks, protected, claimed, tota
                             named.add((history[-1][1] >> 4) & 7)
                     if named:
                         bank = int(rng.choice(sorted(named)))
-                        tap = int(rng.integers(0, 64))
-                        address = COEF_BASE + 0x100 * bank + 4 * tap
+                        tap = int(rng.integers(0, len(banks[bank])))
+                        address = coef_address(bank, tap)
                         both(t, "W", address, [int(rng.integers(0, 1 << 18))] * 2, error=1)
                         both(t, "R", address, [int(banks[bank][tap])] * 2)
                 elif kind == "coef_read":
                     bank = int(rng.choice([0, 1, 2, 3, 4, 5, VARIANT_BANK]))
-                    tap = int(rng.integers(0, 64))
-                    both(t, "R", COEF_BASE + 0x100 * bank + 4 * tap, [int(banks[bank][tap])] * 2)
+                    tap = int(rng.integers(0, len(banks[bank])))
+                    both(t, "R", coef_address(bank, tap), [int(banks[bank][tap])] * 2)
                 elif kind == "unmapped":
                     address = unmapped_address(rng, num_ch)
                     if rng.random() < 0.5:
@@ -999,7 +1000,7 @@ class Case:
         self.globals = global_accesses(grng, self.views, self.segments, build, self.banks,
                                        {self.touched}, claimed, self.total)
         self.spare = {tap: int(v) for tap, v in
-                      enumerate(grng.integers(-(1 << 17), 1 << 17, 64))}
+                      enumerate(grng.integers(-(1 << 17), 1 << 17, BANK_TAPS))}
 
     def setup_accesses(self, segment, channels):
         """ID read first, so that it meets the first sample after a reset, then cleared
@@ -1009,10 +1010,10 @@ class Case:
         accesses += [a for a in reconfig.cleared_reads(first, channels)]
         for bank in list(range(6)) + [VARIANT_BANK]:
             for tap, value in enumerate(self.banks[bank]):
-                accesses.append((first, "W", COEF_BASE + 0x100 * bank + 4 * tap,
+                accesses.append((first, "W", coef_address(bank, tap),
                                  int(value) & 0xFFFFFFFF, 0))
         for tap, value in self.spare.items():
-            accesses.append((first, "W", COEF_BASE + 0x100 * SPARE_BANK + 4 * tap,
+            accesses.append((first, "W", coef_address(SPARE_BANK, tap),
                              value & 0xFFFFFFFF, 0))
         return accesses
 

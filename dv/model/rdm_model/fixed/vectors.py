@@ -452,7 +452,7 @@ def write_top(directory, scenario, banks):
         if any(last - SETTLE < s for s in events) or result.open_at_end:
             raise ValueError("channel %d is not quiet before the closing reads" % ch)
         active = result.injections[-1][1] if result.injections else shadow.DISABLED
-        state = (active["ENABLE"] << 4) | (active["RATE"] << 5) | (active["BANK"] << 8)
+        state = (active["ENABLE"] << 4) | (active["RATE"] << 5) | ((active["BANK"] & 7) << 8)
         base = CHANNEL_BASE + 0x80 * ch
         reads = [(REG_STATE, state),
                  (REG_RESTART, result.restarts[-1] if result.restarts else 0),
