@@ -5,12 +5,13 @@
 RCF_DIR        := $(TOP_DIR)/reconfig
 RCF_CI         := reset_traffic reset_traffic_seed2 commit_flush flush_at_park \
                   refused_flush_at_park flush_all commit_edges flush_traceback coef_banks \
-                  stalled_sink stalled_flush ready_full isolation_near_quiet isolation_near_busy
+                  stalled_sink stalled_flush ready_full isolation_near_quiet isolation_near_busy \
+                  rate_change_quiet rate_change_busy bank_reuse_quiet bank_reuse_busy
 RCF_CI_large   := $(RCF_CI) admission_large
 RCF_CI_small   := $(RCF_CI) admission_small
 RCF_LONG_large := ready_full_large
 RCF_LONG_small :=
-RCF_PAIRS      := isolation_near
+RCF_PAIRS      := isolation_near rate_change bank_reuse
 rcf_run         = $(firstword $(subst _seed, ,$(1)))
 rcf_seed        = $(or $(word 2,$(subst _seed, ,$(1))),$(TOP_SEED))
 rcf_case        = $(patsubst %_quiet,%,$(patsubst %_busy,%,$(call rcf_run,$(1))))

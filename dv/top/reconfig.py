@@ -15,9 +15,9 @@ from scenarios import (BANKS, Case, Run, ScenarioError, case_rng, commands_of,  
 from rdm_model import tx  # noqa: E402
 from rdm_model.fixed import channel_rx, out, shadow  # noqa: E402
 from rdm_model.fixed.frm import NORMAL, TRUNCATED  # noqa: E402
-from rdm_model.fixed.vectors import (CHANNEL_BASE, COEF_BASE, COMMAND, COMMIT_BIT,  # noqa: E402
-                                     FLUSH_BIT, ID_VALUE, Scenario, lowpass_taps, write_lines,
-                                     write_top)
+from rdm_model.fixed.vectors import (CHANNEL_BASE, COEF_BANKS, COEF_BASE, COMMAND,  # noqa: E402
+                                     COMMIT_BIT, FLUSH_BIT, ID_VALUE, Scenario, coef_address,
+                                     lowpass_taps, write_lines, write_top)
 
 # GLOBAL REGISTERS
 IRQ_STATUS = 0x08
@@ -86,9 +86,9 @@ def segment(scenario, first, last):
 def host_setup(scenario, first):
     """ID read, coefficient banks and the commands of one segment, at global sample numbers."""
     accesses = [(first, "R", 0x0000, ID_VALUE, 0)]
-    for bank in sorted(BANKS):
+    for bank in sorted(b for b in BANKS if b < COEF_BANKS):
         for tap, value in enumerate(BANKS[bank]):
-            accesses.append((first, "W", COEF_BASE + 0x100 * bank + 4 * tap, int(value), 0))
+            accesses.append((first, "W", coef_address(bank, tap), int(value), 0))
     commands = sorted((n_c, ch, kind, fields) for ch, lst in scenario.commands.items()
                       for n_c, kind, fields in lst)
     for n_c, ch, kind, fields in commands:
@@ -918,8 +918,7 @@ def coef_banks(rng):
     if not in_use < t_back - 100 or not freed < t_reload - 100:
         raise ScenarioError("the applies do not leave room for the bank accesses")
 
-    def tap(bank, t):
-        return COEF_BASE + 0x100 * bank + 4 * t
+    tap = coef_address
 
     extra = []
     for t in (0, 17, 63):
@@ -945,9 +944,9 @@ def coef_banks(rng):
     def adjust(accesses, results):
         kept = []
         for sample, kind, address, data, error in accesses:
-            if COEF_BASE + 0x800 <= address < CHANNEL_BASE:
+            if coef_address(COEF_BANKS, 0) <= address < CHANNEL_BASE:
                 continue
-            if sample == 0 and COEF_BASE <= address < COEF_BASE + 0x800:
+            if sample == 0 and COEF_BASE <= address < coef_address(COEF_BANKS, 0):
                 error = 0
             kept.append((sample, kind, address, data, error))
         return kept
@@ -1201,6 +1200,120 @@ def isolation_near(rng):
             CheckedRun("busy", busy, extra=extra)]
 
 
+# RATE CHANGE AND BANK REUSE UNDER TRAFFIC
+
+TOUCHED = 5
+REUSED_BANK = 5
+REUSED_ALIAS = REUSED_BANK + 8     # the model's name for the second load of the reused bank
+
+
+def touched_run(scenario, banks, until=None):
+    samples = scenario.samples if until is None else scenario.samples[:until]
+    return channel_rx.run(samples, commands_of(scenario, TOUCHED), banks, channel=TOUCHED)
+
+
+def filter_change(reuse):
+    """Watched channels at 9,600, 4,800 and 2,400 sym/s, and a channel between them whose
+    filter length changes while they carry bursts.
+
+    Without reuse the channel goes from 4,800 to 2,400 sym/s (128 to 256 taps), the commit
+    coming inside a burst so that it applies at the idle point after it, then to 9,600 sym/s
+    (64 taps). With reuse the channel starts at 9,600 sym/s on bank 5, is moved to bank 2,
+    bank 5 is rewritten with the 4,800 sym/s set once its lock is released, and the channel
+    then runs at 4,800 sym/s on bank 5. In the quiet run the channel keeps its first set. The
+    watched channels must deliver the same bursts in both runs.
+    """
+    def build(rng):
+        watched = {0: 9600, 3: 4800, 6: 2400}
+        order = [0, 3, TOUCHED, 6]
+        plan = dict(zip(order, frequency_plan([9600, 4800, 9600, 2400])))
+        level = -24.0
+        banks = dict(BANKS)
+        banks[REUSED_BANK] = (np.asarray(BANKS[2], dtype=np.int64) * 15) // 16
+        banks[REUSED_ALIAS] = np.asarray(BANKS[1], dtype=np.int64)
+
+        quiet = Scenario(rng)
+        if reuse:
+            home = quiet.channel_set(TOUCHED, 9600, plan[TOUCHED], level, bank=REUSED_BANK)
+            later = [(variant(home, bank=2), 9600, 2),
+                     (variant(home, symbol_rate=4800, bank=REUSED_BANK), 4800, 2)]
+        else:
+            home = quiet.channel_set(TOUCHED, 4800, plan[TOUCHED], level, rows=4, cols=8)
+            later = [(variant(home, symbol_rate=2400, bank=0), 2400, 1),
+                     (variant(home, symbol_rate=9600, bank=2, rows=8), 9600, 2)]
+        quiet.command(TOUCHED, 0, "COMMIT", home)
+        end = quiet.burst(TOUCHED, home, 1500, blocks=1 if not reuse else 2)
+        starts = []
+        for cs, rate, blocks in later:
+            starts.append(end + 6000)
+            end = quiet.burst(TOUCHED, cs, starts[-1], blocks=blocks)
+        touched_end = end
+
+        sets = {}
+        for ch, rate in sorted(watched.items()):
+            sets[ch] = quiet.channel_set(ch, rate, plan[ch], level, rows=4 if rate == 2400 else 8,
+                                         cols=8, max_blocks=2)
+            quiet.command(ch, 0, "COMMIT", sets[ch])
+            start = 1000 + int(rng.integers(0, 1500))
+            length = (32 + 16 + 32 * (1 if rate == 2400 else 2) + 16 + 4) * sps(rate)
+            while start + length < touched_end:
+                start = quiet.burst(ch, sets[ch], start, blocks=1) + 600 + int(rng.integers(0, 1200))
+        freeze(quiet)
+
+        busy = copy.copy(quiet)
+        busy.commands = {ch: list(lst) for ch, lst in quiet.commands.items()}
+        extra = []
+        first_set, second_set = later[0][0], later[1][0]
+
+        # first change, after the first burst
+        busy.command(TOUCHED, starts[0] - 5000, "COMMIT", first_set)
+        moved = touched_run(busy, banks)
+        if len(moved.injections) != 2:
+            raise ScenarioError("the first change did not apply")
+
+        if reuse:
+            # bank 5 is refused while locked, free once the replaced marker retires
+            reloaded = banks[REUSED_ALIAS]
+            locked_at = starts[0] - 5500
+            for t in (0, 40, 63):
+                extra += [(locked_at, "W", coef_address(REUSED_BANK, t), int(reloaded[t]) & 0x3FFFF, 1),
+                          (locked_at, "R", coef_address(REUSED_BANK, t),
+                           int(banks[REUSED_BANK][t]) & 0xFFFFFFFF, 0)]
+            free_at = moved.injections[1][0] + channel_rx.RETIRE_MARGIN + 100
+            commit_at = starts[1] - 1500
+            if not free_at + 200 < commit_at:
+                raise ScenarioError("no room to reload bank 5 between the two changes")
+            for t, value in enumerate(reloaded):
+                extra.append((free_at, "W", coef_address(REUSED_BANK, t), int(value) & 0x3FFFF, 0))
+            extra += [(free_at + 100, "R", coef_address(REUSED_BANK, t),
+                       int(reloaded[t]) & 0xFFFFFFFF, 0) for t in (0, 63, 64, 127)]
+            busy.command(TOUCHED, commit_at, "COMMIT", second_set)
+            n_c, kind, fields = busy.commands[TOUCHED][-1]
+            busy.commands[TOUCHED][-1] = (n_c, kind, dict(fields, BANK=REUSED_ALIAS))
+        else:
+            # second change committed inside the 2,400 sym/s burst, applied at its end
+            busy.command(TOUCHED, starts[0] + 40 * sps(2400), "COMMIT", second_set)
+        result = touched_run(busy, banks)
+        if len(result.injections) != 3:
+            raise ScenarioError("the touched channel did not take its three sets")
+        print("touched channel: applies at %s, bursts close at %s, later bursts start at %s" % (
+            [n for n, _, _ in result.injections], result.close_stamps, starts))
+        if not reuse and not result.close_stamps[1] <= result.injections[2][0] < starts[1]:
+            raise ScenarioError("the commit inside the burst did not apply at its end")
+        expect_causes({TOUCHED: result}, {TOUCHED: [NORMAL] * 3})
+        scenarios.expect_payload({TOUCHED: result}, busy, TOUCHED, [(n, n, None) for n in range(3)])
+
+        def expect_watched(results):
+            expect_all_normal(quiet, results, channels=list(watched))
+
+        runs = [CheckedRun("quiet", quiet, expect=expect_watched, load=busy),
+                CheckedRun("busy", busy, expect=expect_watched, extra=extra)]
+        for run in runs:
+            run.banks = banks
+        return runs
+    return build
+
+
 CASES = {
     "reset_traffic": Case(reset_traffic, ("large", "small"), "ci"),
     "commit_flush": Case(commit_flush, ("large", "small"), "ci"),
@@ -1215,6 +1328,8 @@ CASES = {
     "stalled_flush": Case(stalled_flush, ("large", "small"), "ci"),
     "ready_full": Case(ready_full, ("large", "small"), "ci", "+ready=100"),
     "isolation_near": Case(isolation_near, ("large", "small"), "ci"),
+    "rate_change": Case(filter_change(False), ("large", "small"), "ci"),
+    "bank_reuse": Case(filter_change(True), ("large", "small"), "ci"),
     "ready_full_large": Case(ready_full_large, ("large",), "long", "+ready=100"),
     "admission_large": Case(admission("large"), ("large",), "ci"),
 }
