@@ -217,12 +217,12 @@ coefficient design and loaded by the host.
 
 The rejection of a neighbour's band is the ratio of two power gains through
 the CIC and the FIR together. The first is the wanted channel's passband
-gain, the mean over |f| ≤ Rs weighted by the spectrum of the 100% RRC pulse.
+gain, the mean over \|f\| ≤ Rs weighted by the spectrum of the 100% RRC pulse.
 The second is the largest gain over the occupied band of a neighbour at the
-closest legal spacing, 1.5·Rs ≤ |f| ≤ 3.5·Rs (±Rs about 2.5·Rs). Every
+closest legal spacing, 1.5·Rs ≤ \|f\| ≤ 3.5·Rs (±Rs about 2.5·Rs). Every
 coefficient set must reject at least 40 dB. The generated sets give the
 following, as measured by the model self-checks of ``make test``. Ripple is
-peak to peak over |f| ≤ 1.125·Rs after the CIC droop.
+peak to peak over \|f\| ≤ 1.125·Rs after the CIC droop.
 
 =========  ====  =========  =======  ======================
 rate       taps  rejection  ripple   stopband from 1.375·Rs

@@ -21,6 +21,11 @@ from scenarios import (Run, ScenarioError, case_rng, freeze, payload_bits,  # no
 
 DRAIN = "+drain=40000"
 
+# With the residue of each neighbour taken as white noise at the 40 dB rejection that the
+# coefficient sets must reach, the weak channel sees 10.8 dB of Eb/(N0 + I0) at this point,
+# 2.5 dB above its 1e-3 point, so its 496 bits must all be right.
+ADJACENT_EBN0_DB = 12.0
+
 
 # STIMULUS
 
@@ -358,22 +363,24 @@ def lost_burst(rng):
 
 
 def adjacent(rate):
-    """A weak channel between two channels 20 dB stronger at 2.5 times the rate."""
+    """A weak channel between two channels 20 dB stronger at 2.5 times the rate, which send
+    without a break over both of its bursts. Every bit of the weak channel must be right."""
     def build(rng):
         weak, strong = -38.0, -18.0
-        stream = Stream(rng, 16.0, weak, rate)
+        stream = Stream(rng, ADJACENT_EBN0_DB, weak, rate)
         centre = 50000.0 if rate < 9600 else 20000.0
         spacing = 2.5 * rate
         cs = stream.channel_set(0, rate, centre, weak, rows=8, cols=8, max_blocks=2)
         stream.command(0, 0, "COMMIT", cs)
         for ch, side in ((1, 1.0), (2, -1.0)):
             neighbour = stream.channel_set(ch, rate, centre + side * spacing, strong, rows=8,
-                                           cols=8, max_blocks=3)
+                                           cols=8, max_blocks=8)
             stream.command(ch, 0, "COMMIT", neighbour)
-            stream.send(ch, neighbour, 1500 + 10 * ch * sps(rate), 3,
+            stream.send(ch, neighbour, 1500 + 10 * ch * sps(rate), 8,
                         offset_hz=-side * rate / 8.0, label="strong neighbour")
-        stream.send(0, cs, 1500 + 40 * sps(rate), 2, offset_hz=rate / 16.0, mode="measure",
-                    label="weak channel")
+        end = stream.send(0, cs, 1500 + 40 * sps(rate), 2, offset_hz=rate / 16.0,
+                          label="weak channel")
+        stream.send(0, cs, end + 40 * sps(rate), 2, offset_hz=-rate / 16.0, label="weak channel")
         return stream, [], 0
     return build
 

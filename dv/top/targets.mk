@@ -23,7 +23,20 @@ short_builds_noise_short      := small
 short_builds_fade_short       := large small
 short_builds_level_drop_short := small
 
-.PHONY: targets $(addprefix target-,$(TARGET_NAMES))
+# Adjacent channels, measured on the bit-exact model's receiver because the design takes hours
+# for 100,000 bits at 2,400 sym/s. review_adjacent_* checks the design at each rate in CI.
+ADJACENT_RATES := 2400 4800 9600
+MODEL_TARGETS  := adjacent
+
+.PHONY: targets $(addprefix target-,$(TARGET_NAMES) $(MODEL_TARGETS))
+
+$(TARGET_DIR)/adjacent_%.txt: dv/top/targets.py $(TOP_MODEL) FORCE
+	@mkdir -p $(@D)
+	@$(TARGETS_PY) adjacent --rate $* --seed $(TARGET_SEED) > $@ 2>&1; echo $$? > $@.status
+
+target-adjacent: $(foreach r,$(ADJACENT_RATES),$(TARGET_DIR)/adjacent_$(r).txt)
+	@cat $^ > $(TARGET_DIR)/adjacent.txt; cat $(TARGET_DIR)/adjacent.txt; \
+	  for f in $^; do grep -qx 0 $$f.status || exit 1; done
 
 ifneq ($(TOP_F),)
 
@@ -56,8 +69,8 @@ endef
 $(foreach t,$(TARGET_NAMES),$(eval $(call target_rules,$(t))))
 
 targets:
-	@$(MAKE) -k --no-print-directory $(addprefix target-,$(TARGET_NAMES)); status=$$?; \
-	  for name in $(TARGET_NAMES); do printf 'target-%s: ' $$name; \
+	@$(MAKE) -k --no-print-directory $(addprefix target-,$(TARGET_NAMES) $(MODEL_TARGETS)); status=$$?; \
+	  for name in $(TARGET_NAMES) $(MODEL_TARGETS); do printf 'target-%s: ' $$name; \
 	    grep -h '^TARGET' $(TARGET_DIR)/$$name.txt 2>/dev/null || echo "no result"; done; \
 	  exit $$status
 

@@ -10,9 +10,10 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 sys.path.insert(0, HERE)
 
-from rdm_model import config, float_rx, tx  # noqa: E402
+from rdm_model import ber, channel, config, float_rx, tx  # noqa: E402
 from rdm_model.ber import Score, score  # noqa: E402
 from rdm_model.channel import BurstPlacement, DeepFade, Fading  # noqa: E402
+from rdm_model.fixed import channel_rx, shadow  # noqa: E402
 from rdm_model.fixed.frm import CAUSE_NAMES, NORMAL  # noqa: E402
 from review import Stream, read_dump  # noqa: E402
 from scenarios import BANKS, Case, Run, case_rng, freeze, model_run, payload_bits, write_run  # noqa: E402
@@ -29,6 +30,7 @@ FADE_SYMBOLS = 100
 RECOVERY_SYMBOLS = 20
 
 BER_TARGET = 1e-3
+ADJACENT_RATIO = 1.5
 DETECT_TARGET = 0.99
 FALSE_ALARM_TARGET = 1e-4
 FIXED_BOUND_DB = 0.3
@@ -444,6 +446,86 @@ def target_fixed(folders):
     return report(lines, all(folder.equal for folder in folders) and met)
 
 
+# ADJACENT CHANNELS
+# A weak channel between two neighbours 20 dB stronger at 2.5 Rs, on the same noise with and
+# without the neighbours. Eb/N0 is where the bit-exact receiver gives the weak channel alone
+# a BER near 1e-3 in AWGN.
+
+WEAK_DBFS = -38.0
+STRONG_DBFS = -18.0
+ADJACENT_EBN0_DB = {2400: 8.25, 4800: 8.25, 9600: 8.25}
+ADJACENT_BITS = 100000
+SEGMENT_BURSTS = 20
+
+
+def adjacent_centre(rate):
+    return 50000.0 if rate < 9600 else 20000.0
+
+
+def neighbour(rate, hertz, offset_hz, samples, rng):
+    """One transmitter sending without a break for the whole segment."""
+    sps = tx.samples_per_symbol(rate)
+    fmt = tx.BurstFormat(rate, 16, 16, -(-samples // (256 * sps)) + 1, tx.random_word(rng, 16),
+                         tx.random_word(rng, 16))
+    burst = tx.random_burst(fmt, rng)
+    placement = BurstPlacement(burst, -fmt.prefix_length * sps, carrier_offset_hz=offset_hz,
+                               phase=rng.uniform(-np.pi, np.pi))
+    return channel.Channel(tx.word_from_frequency(hertz), STRONG_DBFS, [placement])
+
+
+def adjacent_segment(rate, ebn0_db, bursts, rng):
+    """(weak channel, input alone, input with neighbours), both with the same noise."""
+    fmt = ber.target_format(rate, 1)
+    centre = adjacent_centre(rate)
+    weak, count = ber.burst_train(fmt, bursts, rng, carrier_offset_hz=rate / 16.0,
+                                  level_dbfs=WEAK_DBFS,
+                                  freq_word=tx.word_from_frequency(centre))
+    noise = channel.noise_variance(WEAK_DBFS, rate, ebn0_db)
+    _, wanted = channel.synthesize(count, [weak], rng, noise_power=noise)
+    others = [neighbour(rate, centre + side * 2.5 * rate, -side * rate / 8.0, count, rng)
+              for side in (1.0, -1.0)]
+    _, interference = channel.synthesize(count, others, rng)
+    return fmt, weak, channel.quantize(wanted), channel.quantize(wanted + interference)
+
+
+def weak_receiver(fmt, weak, samples, receiver):
+    cs = ber.default_set(fmt, WEAK_DBFS, weak.freq_word)
+    if receiver == "float":
+        delivered = [b.bits for b in float_rx.receive(samples[1:], cs).bursts]
+    else:
+        result = channel_rx.run(channel.to_int16(samples),
+                                [(0, "COMMIT", shadow.from_channel_set(cs))], BANKS)
+        delivered = [payload_bits(words) for words in result.bursts]
+    return score(ber.sent_bits(weak), delivered)
+
+
+def target_adjacent(rate, bits, seed, receiver, ebn0_db=None):
+    ebn0_db = ADJACENT_EBN0_DB[rate] if ebn0_db is None else ebn0_db
+    fmt = ber.target_format(rate, 1)
+    segments = -(-bits // (SEGMENT_BURSTS * fmt.payload_bits))
+    alone, together = Score(), Score()
+    for number in range(segments):
+        rng = np.random.default_rng([seed, rate, number])
+        fmt, weak, quiet, busy = adjacent_segment(rate, ebn0_db, SEGMENT_BURSTS, rng)
+        alone.add(weak_receiver(fmt, weak, quiet, receiver))
+        together.add(weak_receiver(fmt, weak, busy, receiver))
+    alone_ber, together_ber = alone.ber_with_missed, together.ber_with_missed
+    ratio = together_ber / alone_ber if alone_ber > 0 else float("inf")
+    lines = ["%d sym/s, Eb/N0 %.2f dB, %s receiver, seed %d" % (rate, ebn0_db, receiver, seed),
+             "alone: %d of %d bursts, %d errors in %d bits with missed bursts, BER %.2e" % (
+                 alone.detected, alone.bursts, alone.errors + alone.missed_bits,
+                 alone.bits + alone.missed_bits, alone_ber),
+             "with neighbours 20 dB up at 2.5 Rs: %d of %d bursts, %d errors in %d bits, "
+             "BER %.2e" % (together.detected, together.bursts,
+                           together.errors + together.missed_bits,
+                           together.bits + together.missed_bits, together_ber),
+             "BER ratio %.2f (bound %.1f)" % (ratio, ADJACENT_RATIO)]
+    counted = min(alone.bits + alone.missed_bits, together.bits + together.missed_bits)
+    if counted < bits:
+        lines.append("only %d bits were counted, %d are needed" % (counted, bits))
+    return report(lines, counted >= bits and alone_ber > 0 and ratio <= ADJACENT_RATIO)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Receiver target cases and their scoring.")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -455,8 +537,17 @@ def main(argv=None):
     judge.add_argument("target", choices=("ber", "fixed", "detect", "false-alarm", "fade"))
     judge.add_argument("directories", nargs="+", help="case folders of finished runs")
     judge.add_argument("--short", action="store_true", help="the CI version of the target")
+    near = commands.add_parser("adjacent", help="weak channel with strong neighbours, on the "
+                                                "model's receivers")
+    near.add_argument("--rate", type=int, required=True, choices=tx.SYMBOL_RATES)
+    near.add_argument("--bits", type=int, default=ADJACENT_BITS)
+    near.add_argument("--seed", type=int, default=1)
+    near.add_argument("--ebn0", type=float, help="dB, the calibrated point when omitted")
+    near.add_argument("--receiver", choices=("fixed", "float"), default="fixed")
     args = parser.parse_args(argv)
 
+    if args.command == "adjacent":
+        return target_adjacent(args.rate, args.bits, args.seed, args.receiver, args.ebn0)
     if args.command == "generate":
         generate(args.case, args.out, args.seed)
         return 0
