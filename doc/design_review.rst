@@ -182,6 +182,31 @@ Second review
      - ``review_slow_sink``: TREADY at 25%, long bursts on two channels,
        no drop
 
+Review of the 32·D-tap FIR
+--------------------------
+
+The change of the FIR to 32·D taps with 256-tap banks was reviewed in the
+same way before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - V4
+     - With 256 taps, all taps at +131,071 and a full-scale input at an NCO
+       phase of 1/8 turn, the exact sum is 6.4e11, above 2^39, so a 40-bit
+       accumulator wraps to −32,768 where the model gives +32,767.
+     - minor
+     - 42-bit accumulator, stated in the specification (FIR decimator).
+     - model self-check ``test_v4_full_taps_do_not_wrap``; in the design by
+       the channelizer testbench with extreme coefficients and a full-scale
+       input
+
 Review of the RTL
 -----------------
 

@@ -51,6 +51,16 @@ Features and tests
      - register behaviour and apply timing against the interface document, and
        on its own the old bank held from marker issue to retirement
        (``bank_held_until_retire``)
+   * - FIR coefficient sets
+     - model self-checks ``test_coeffs``
+     - 32·D taps, symmetry, unit DC gain, droop compensation, and the rejection
+       of a neighbour's band of at least 40 dB, measured from the taps and the
+       CIC's own impulse response
+   * - 42-bit FIR sum
+     - model self-check ``test_v4_full_taps_do_not_wrap``
+     - all 256 taps at +131,071 and a full-scale input at an NCO phase of
+       1/8 turn: the exact sum exceeds 2^39 and the output saturates with
+       the right sign at both signs
    * - coefficient bank left by a flush
      - ``chan`` case ``bank_reuse_after_flush``
      - old-set FIR outputs keep their taps when the old bank is written from
@@ -142,6 +152,16 @@ stalled_flush              flush and quota shrink behind a stalled sink         
 ready_full                 always-ready sink, every channel at its maximum burst         R8
 isolation_near_*           host activity inside every watched sync word, retunes,        R6 S2
                            coefficient writes; watched channels bit-identical
+rate_change_*              a channel between watched channels at 9,600, 4,800 and       R3
+                           2,400 sym/s goes from 4,800 to 2,400 sym/s (128 to 256
+                           taps) and, by a commit inside a burst, to 9,600 sym/s (64
+                           taps); watched channels bit-identical to a run without the
+                           changes
+bank_reuse_*               the same channel moves from bank 5 to bank 2, writes to      R11 T2
+                           bank 5 are refused while it is locked, bank 5 is rewritten
+                           with the 4,800 sym/s set once free and the channel then
+                           uses it; watched channels bit-identical to a run without
+                           the changes
 =========================  ===========================================================  ==========
 
 ``make top-reconfig-long`` runs ready_full on 48 channels.
@@ -199,9 +219,29 @@ review_weak_after_*      a strong burst at +Rs/8, then one 20 dB weaker at −Rs
 review_slow_sink         TREADY at 25%, long bursts on two channels                 S5
 review_fade_preamble     a 30 dB fade over the prefix or sync word                  corners
 review_lost_burst        a fade longer than FADE_LIMIT                              corners
-review_adjacent_*        neighbours 20 dB stronger at 2.5 times the rate            corners
+review_adjacent_*        a weak channel between neighbours 20 dB stronger at 2.5    corners
+                         times the rate at each rate, two bursts at Eb/N0 12 dB,
+                         every bit against the transmitted bits
 review_doppler_*         ±Rs/8 at every rate                                        corners
 =======================  =========================================================  ==========
+
+The weak channel of ``review_adjacent_*`` must deliver all of its 496 bits
+right. We derive that bound by counting each neighbour's residue as white
+noise at the 40 dB rejection that every coefficient set must reach, which is
+a worst case because the neighbour's power sits mostly far from the edge of
+its band. The two neighbours then add −17 dB of interference to the noise of
+Es/N0 = 15 dB, which leaves 9.9 dB of Eb/(N0 + I0). The weak channel alone
+reaches a BER of 1e-3 near 8.3 dB, and at 9.9 dB fewer than 0.1 errors are
+expected in 496 bits. With the 64-tap sets that the channelizer had before, the
+same count gives 4.6 dB and tens of errors.
+
+``make target-adjacent`` gives the long figure outside CI. It runs the
+bit-exact model's receiver, not the design, on 100,000 bits at each rate, once
+with the weak channel alone and once with both neighbours on the same noise,
+at the Eb/N0 where the channel alone gives a BER near 1e-3 in AWGN. The BER
+with the neighbours, with missed bursts counted as errors, may be at most
+1.5 times the BER alone. The neighbours send without a break and sit Rs/8
+towards the weak channel.
 
 Cover points
 ------------
