@@ -134,6 +134,16 @@ def chan_cases(rng):
             (3001, setting(1, 1, 40500.0), 1)],
     })
 
+    # Full-scale input with every tap at +131,071 at 2,400 sym/s. An apply one sample after the
+    # enable keeps P and sets FREQ to zero, which holds the NCO at 1/8 turn (5/8 on channel 1),
+    # so the exact FIR sum passes 2^39 with either sign.
+    samples = np.tile([32767, 32767], (6144, 1)).astype(np.int64)
+    full = {}
+    for ch, eighths in ((0, 1), (1, 5)):
+        start = {"ENABLE": 1, "RATE": 0, "BANK": 3, "FREQ": eighths << 29}
+        full[ch] = [(100, start, 0), (101, dict(start, FREQ=0), 0)]
+    cases["full_taps"] = (samples, banks, full)
+
     samples = test_signal(rng, 6144, [(12000.0, -70000.0)])
     cases["enable"] = (samples, banks, {
         5: [(777, setting(2, 2, -70000.0), 0), (2500, setting(2, 2, 0, enable=0), 1),
