@@ -22,8 +22,8 @@ from scenarios import (Run, ScenarioError, case_rng, freeze, payload_bits,  # no
 DRAIN = "+drain=40000"
 
 # With the residue of each neighbour taken as white noise at the 40 dB rejection that the
-# coefficient sets must reach, the weak channel sees 10.8 dB of Eb/(N0 + I0) at this point,
-# 2.5 dB above its 1e-3 point, so its 496 bits must all be right.
+# coefficient sets must reach, the weak channel sees 9.9 dB of Eb/(N0 + I0) at this point,
+# about 1.6 dB above its 1e-3 point in AWGN, so its 496 bits must all be right.
 ADJACENT_EBN0_DB = 12.0
 
 
