@@ -14,13 +14,13 @@ module rdm_chan
     output logic                         overflow
 );
 
-  // Worst case of the FIR queue: every channel's CIC output lands in one sweep and each costs a
-  // 34-cycle FIR job, while the sweeps that follow every 8 samples at S_min >= NUM_CH + 16 add
-  // one entry per channel.
+  // Worst case of the FIR queue: every channel's CIC output lands in one sweep and each starts a
+  // 256-tap job of 65 cycles, while the sweeps that follow every 8 samples at S_min >= NUM_CH + 16
+  // add one entry per channel.
   function automatic int unsigned queue_bound(int unsigned channels);
     int unsigned job_cycles;
     int unsigned sweep_gap;
-    job_cycles = 34 * channels;
+    job_cycles = (FIR_TAPS / FIR_LANES + 1) * channels;
     sweep_gap  = CIC_DECIM * (channels + 16);
     return channels * (1 + (job_cycles + sweep_gap - 1) / sweep_gap);
   endfunction
@@ -147,11 +147,11 @@ module rdm_chan
           head_i} = queue_head;
 
   // COEFFICIENTS
-  localparam int unsigned COEF_A_W = BANK_W + $clog2(FIR_TAPS / 2);
+  localparam int unsigned COEF_A_W = BANK_W + $clog2(FIR_TAPS / FIR_LANES);
 
   logic                coef_read;
   logic [COEF_A_W-1:0] coef_addr;
-  logic [2*COEF_W-1:0] coef_data;
+  logic [FIR_LANES*COEF_W-1:0] coef_data;
   // verilator lint_off UNUSEDSIGNAL
   logic                host_access;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL

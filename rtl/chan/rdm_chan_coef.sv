@@ -2,8 +2,8 @@
 module rdm_chan_coef
   import rdm_pkg::*;
 #(
-    localparam int unsigned PAIR_W = $clog2(FIR_TAPS / 2),
-    localparam int unsigned ADDR_W = BANK_W + PAIR_W
+    localparam int unsigned BEAT_W = $clog2(FIR_TAPS / FIR_LANES),
+    localparam int unsigned ADDR_W = BANK_W + BEAT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,13 +11,13 @@ module rdm_chan_coef
     // FIR read, data two cycles later
     input  logic                fir_read,
     input  logic [  ADDR_W-1:0] fir_addr,
-    output logic [2*COEF_W-1:0] fir_data,
+    output logic [FIR_LANES*COEF_W-1:0] fir_data,
 
     // host
     input  logic                     host_req,
     input  logic                     host_write,
     input  logic        [BANK_W-1:0] host_bank,
-    input  logic        [       5:0] host_tap,
+    input  logic        [FIR_TAP_W-1:0] host_tap,
     input  logic signed [COEF_W-1:0] host_wdata,
     output logic                     host_ack,
     output logic signed [COEF_W-1:0] host_rdata,
@@ -25,15 +25,16 @@ module rdm_chan_coef
     output logic host_access  // the host holds the RAM this cycle
 );
 
-  localparam int unsigned WORD_W = 2 * COEF_W;
-  localparam int unsigned DEPTH = NUM_BANKS * FIR_TAPS / 2;
+  localparam int unsigned WORD_W = FIR_LANES * COEF_W;
+  localparam int unsigned DEPTH = NUM_BANKS * FIR_TAPS / FIR_LANES;
+  localparam int unsigned LANE_W = $clog2(FIR_LANES);
 
   // HOST SEQUENCE
   logic host_busy;  // from the access until its ack
   logic ack_q;
   logic read_q1;
   logic read_q2;
-  logic odd_tap;
+  logic [LANE_W-1:0] host_lane;
 
   // A request seen in the cycle after an ack belongs to the finished access.
   assign host_access = host_req && !host_busy && !ack_q && !fir_read;
@@ -60,7 +61,7 @@ module rdm_chan_coef
 
   always_ff @(posedge clk) begin
     if (host_access) begin
-      odd_tap <= host_tap[0];
+      host_lane <= host_tap[LANE_W-1:0];
     end
   end
 
@@ -74,9 +75,13 @@ module rdm_chan_coef
 
   assign en    = fir_read || host_access;
   assign we    = !fir_read && host_write;
-  assign addr  = fir_read ? fir_addr : {host_bank, host_tap[5:1]};
-  assign wdata = {host_wdata, host_wdata};
-  assign wmask = host_tap[0] ? {{COEF_W{1'b1}}, {COEF_W{1'b0}}} : {{COEF_W{1'b0}}, {COEF_W{1'b1}}};
+  assign addr  = fir_read ? fir_addr : {host_bank, host_tap[FIR_TAP_W-1:LANE_W]};
+  assign wdata = {FIR_LANES{host_wdata}};
+
+  always_comb begin
+    wmask = '0;
+    wmask[host_tap[LANE_W-1:0]*COEF_W+:COEF_W] = '1;
+  end
 
   rdm_ram_1p #(
       .DEPTH  (DEPTH),
@@ -96,7 +101,7 @@ module rdm_chan_coef
 
   always_ff @(posedge clk) begin
     if (read_q2) begin
-      host_rdata <= odd_tap ? rdata[WORD_W-1-:COEF_W] : rdata[COEF_W-1:0];
+      host_rdata <= rdata[host_lane*COEF_W+:COEF_W];
     end
   end
 

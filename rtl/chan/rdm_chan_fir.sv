@@ -1,9 +1,9 @@
-// Polyphase decimating FIR with two MAC lanes over even and odd delay-line banks.
+// Polyphase decimating FIR with four MAC lanes over four delay-line banks.
 module rdm_chan_fir
   import rdm_pkg::*;
 #(
     parameter  int unsigned NUM_CH = 48,
-    localparam int unsigned PAIR_W = $clog2(FIR_TAPS / 2)
+    localparam int unsigned BEAT_W = $clog2(FIR_TAPS / FIR_LANES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,8 +23,8 @@ module rdm_chan_fir
 
     // coefficient RAM
     output logic                     coef_read,
-    output logic [BANK_W+PAIR_W-1:0] coef_addr,
-    input  logic [     2*COEF_W-1:0] coef_data,
+    output logic [    BANK_W+BEAT_W-1:0] coef_addr,
+    input  logic [FIR_LANES*COEF_W-1:0] coef_data,
 
     // output items
     output logic                     out_valid,
@@ -38,15 +38,17 @@ module rdm_chan_fir
   localparam int unsigned CH_ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int unsigned RING_W = $clog2(FIR_TAPS);
   localparam int unsigned LINE_W = 2 * SAMP_W;
-  localparam int unsigned LINE_A_W = CH_ADDR_W + RING_W - 1;
+  localparam int unsigned LANE_W = $clog2(FIR_LANES);
+  localparam int unsigned ROW_W = RING_W - LANE_W;  // delay-line row within a bank
+  localparam int unsigned LINE_A_W = CH_ADDR_W + ROW_W;
   localparam int unsigned CTX_W = RING_W + 1 + 2 + BANK_W;
   localparam int unsigned PROD_W = COEF_W + SAMP_W;
+  localparam int unsigned QUAD_W = PROD_W + LANE_W;
   localparam int unsigned HALF_W = SAMP_W / 2;
   localparam int unsigned PART_W = COEF_W + HALF_W + 1;  // signed coefficient by unsigned half
   localparam int unsigned ITEM_W = $bits(item_hdr_t) + 2 * SAMP_W;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CAP = OUT_DEPTH + 3;  // RAM and prefetch entries
-  localparam int unsigned LAST_PAIR = FIR_TAPS / 2 - 1;
 
   typedef struct packed {
     logic [RING_W-1:0] wp;    // ring index of the next CIC output
@@ -63,7 +65,8 @@ module rdm_chan_fir
 
   // JOB STATE
   job_state_e               job_state;
-  logic       [ PAIR_W-1:0] job_pair;
+  logic       [ BEAT_W-1:0] job_beat;
+  logic       [ BEAT_W-1:0] job_last;
   logic       [   CH_W-1:0] job_ch;
   logic       [STAMP_W-1:0] job_stamp;
   logic                     job_flush;
@@ -74,7 +77,7 @@ module rdm_chan_fir
   logic                     final_beat;
 
   assign final_beat = (job_state == JOB_APPLY)
-                      || (job_state == JOB_MAC && job_pair == PAIR_W'(LAST_PAIR) && !job_apply);
+                      || (job_state == JOB_MAC && job_beat == job_last && !job_apply);
 
   // TAKE
   logic                      b_valid;
@@ -146,6 +149,7 @@ module rdm_chan_fir
   // CONTEXT UPDATE
   fir_ctx_t       ctx;
   logic     [2:0] phase_mask;
+  logic     [BEAT_W-1:0] last_beat;
   logic           trigger;
   logic     [1:0] out_count;
 
@@ -153,9 +157,18 @@ module rdm_chan_fir
 
   always_comb begin
     unique case (ctx.rate)
-      RATE_2400: phase_mask = 3'b111;
-      RATE_4800: phase_mask = 3'b011;
-      default:   phase_mask = 3'b001;
+      RATE_2400: begin
+        phase_mask = 3'b111;
+        last_beat  = BEAT_W'(8 * 32 / FIR_LANES - 1);
+      end
+      RATE_4800: begin
+        phase_mask = 3'b011;
+        last_beat  = BEAT_W'(4 * 32 / FIR_LANES - 1);
+      end
+      default: begin
+        phase_mask = 3'b001;
+        last_beat  = BEAT_W'(2 * 32 / FIR_LANES - 1);
+      end
     endcase
   end
 
@@ -192,62 +205,49 @@ module rdm_chan_fir
   end
 
   // DELAY LINE
-  logic                line_write_even;
-  logic                line_write_odd;
-  logic [LINE_A_W-1:0] line_write_addr;
-  logic [  LINE_W-1:0] line_write_data;
-  logic                beat_mac;
-  logic [LINE_A_W-1:0] line_read_even;
-  logic [LINE_A_W-1:0] line_read_odd;
-  logic [  LINE_W-1:0] line_even;
-  logic [  LINE_W-1:0] line_odd;
+  // Bank b holds the ring indices equal to b modulo 4. The four taps of a beat are four
+  // consecutive ring indices, so each bank serves exactly one of them.
+  logic [ FIR_LANES-1:0] line_write;
+  logic [  LINE_A_W-1:0] line_write_addr;
+  logic [    LINE_W-1:0] line_write_data;
+  logic                  beat_mac;
+  logic [  LINE_A_W-1:0] line_read_addr[FIR_LANES];
+  logic [    LINE_W-1:0] line_data     [FIR_LANES];
 
-  assign line_write_even = b_valid && b_data && !ctx.wp[0];
-  assign line_write_odd  = b_valid && b_data && ctx.wp[0];
-  assign line_write_addr = {b_ch[CH_ADDR_W-1:0], ctx.wp[RING_W-1:1]};
+  assign line_write_addr = {b_ch[CH_ADDR_W-1:0], ctx.wp[RING_W-1:LANE_W]};
   assign line_write_data = {b_q, b_i};
 
-  rdm_ram_2p #(
-      .DEPTH  (NUM_CH * FIR_TAPS / 2),
-      .WIDTH  (LINE_W),
-      .OUT_REG(1'b1)
-  ) u_line_even (
-      .clk    (clk),
-      .wr_en  (line_write_even),
-      .wr_addr(line_write_addr),
-      .wr_data(line_write_data),
-      .rd_en  (beat_mac),
-      .rd_addr(line_read_even),
-      .rd_data(line_even)
-  );
+  for (genvar bank = 0; bank < FIR_LANES; bank++) begin : g_line
+    assign line_write[bank] = b_valid && b_data && (ctx.wp[LANE_W-1:0] == LANE_W'(bank));
 
-  rdm_ram_2p #(
-      .DEPTH  (NUM_CH * FIR_TAPS / 2),
-      .WIDTH  (LINE_W),
-      .OUT_REG(1'b1)
-  ) u_line_odd (
-      .clk    (clk),
-      .wr_en  (line_write_odd),
-      .wr_addr(line_write_addr),
-      .wr_data(line_write_data),
-      .rd_en  (beat_mac),
-      .rd_addr(line_read_odd),
-      .rd_data(line_odd)
-  );
+    rdm_ram_2p #(
+        .DEPTH  (NUM_CH * FIR_TAPS / FIR_LANES),
+        .WIDTH  (LINE_W),
+        .OUT_REG(1'b1)
+    ) u_line (
+        .clk    (clk),
+        .wr_en  (line_write[bank]),
+        .wr_addr(line_write_addr),
+        .wr_data(line_write_data),
+        .rd_en  (beat_mac),
+        .rd_addr(line_read_addr[bank]),
+        .rd_data(line_data[bank])
+    );
+  end
 
   // JOB SEQUENCER
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_state <= JOB_IDLE;
-      job_pair  <= '0;
+      job_beat  <= '0;
     end else if (b_valid && b_beats) begin
       job_state <= trigger ? JOB_MAC : JOB_APPLY;
-      job_pair  <= '0;
+      job_beat  <= '0;
     end else begin
       unique case (job_state)
         JOB_MAC: begin
-          job_pair <= job_pair + PAIR_W'(1);
-          if (job_pair == PAIR_W'(LAST_PAIR)) begin
+          job_beat <= job_beat + BEAT_W'(1);
+          if (job_beat == job_last) begin
             job_state <= job_apply ? JOB_APPLY : JOB_IDLE;
           end
         end
@@ -256,6 +256,10 @@ module rdm_chan_fir
       endcase
     end
   end
+
+  // Row of the newest tap in each bank. A bank above the newest lane holds its tap one row
+  // earlier.
+  logic [ROW_W-1:0] job_row[FIR_LANES];
 
   always_ff @(posedge clk) begin
     if (b_valid && b_beats) begin
@@ -266,42 +270,41 @@ module rdm_chan_fir
       job_wp    <= ctx.wp;
       job_full  <= ctx.full;
       job_bank  <= ctx.bank;
+      job_last  <= last_beat;
+      for (int unsigned bank = 0; bank < FIR_LANES; bank++) begin
+        job_row[bank] <= ctx.wp[RING_W-1:LANE_W]
+            - ROW_W'(LANE_W'(bank) > ctx.wp[LANE_W-1:0]);
+      end
     end
   end
 
   // BEAT ISSUE
-  logic [RING_W-2:0] line_base;
-  logic [RING_W-1:0] tap_even;  // tap 2p
-  logic [RING_W-1:0] tap_odd;  // tap 2p+1
+  // Beat p takes taps 4p to 4p + 3. Tap t sits at ring index wp - t.
+  logic [RING_W-1:0] beat_tap[FIR_LANES];
 
   assign beat_mac = job_state == JOB_MAC;
-  assign line_base = job_wp[RING_W-1:1] - job_pair;
-  assign tap_even = {job_pair, 1'b0};
-  assign tap_odd = {job_pair, 1'b1};
 
-  // Taps 2p and 2p+1 always fall in opposite banks; an odd ring index swaps their banks.
-  assign line_read_even = {job_ch[CH_ADDR_W-1:0], line_base};
-  assign line_read_odd = {
-    job_ch[CH_ADDR_W-1:0], job_wp[0] ? line_base : line_base - (RING_W - 1)'(1)
-  };
+  for (genvar lane = 0; lane < FIR_LANES; lane++) begin : g_issue
+    assign beat_tap[lane]       = {job_beat, LANE_W'(lane)};
+    assign line_read_addr[lane] = {job_ch[CH_ADDR_W-1:0], job_row[lane] - job_beat};
+  end
 
   assign coef_read = beat_mac;
-  assign coef_addr = {job_bank, job_pair};
+  assign coef_addr = {job_bank, job_beat};
 
   // MAC PIPELINE SIDEBAND
-  localparam int unsigned BEAT_STAGES = 7;
+  localparam int unsigned BEAT_STAGES = 8;
 
   typedef struct packed {
-    logic               mac;
-    logic               apply;
-    logic               first;
-    logic               last;
-    logic               swap;
-    logic               use_even;  // tap 2p is within the fill
-    logic               use_odd;   // tap 2p+1 is within the fill
-    logic [CH_W-1:0]    ch;
-    logic [STAMP_W-1:0] stamp;
-    logic               flush;
+    logic                 mac;
+    logic                 apply;
+    logic                 first;
+    logic                 last;
+    logic [LANE_W-1:0]    rotate;  // bank of tap 4p
+    logic [FIR_LANES-1:0] use_tap; // tap 4p + lane is within the fill
+    logic [CH_W-1:0]      ch;
+    logic [STAMP_W-1:0]   stamp;
+    logic                 flush;
   } beat_t;
 
   beat_t beat_issue;
@@ -309,16 +312,17 @@ module rdm_chan_fir
   logic  beat_valid [1:BEAT_STAGES];
 
   always_comb begin
-    beat_issue.mac      = beat_mac;
-    beat_issue.apply    = job_state == JOB_APPLY;
-    beat_issue.first    = job_pair == '0;
-    beat_issue.last     = job_pair == PAIR_W'(LAST_PAIR);
-    beat_issue.swap     = job_wp[0];
-    beat_issue.use_even = job_full || (tap_even <= job_wp);
-    beat_issue.use_odd  = job_full || (tap_odd <= job_wp);
-    beat_issue.ch       = job_ch;
-    beat_issue.stamp    = job_stamp;
-    beat_issue.flush    = job_flush;
+    beat_issue.mac    = beat_mac;
+    beat_issue.apply  = job_state == JOB_APPLY;
+    beat_issue.first  = job_beat == '0;
+    beat_issue.last   = job_beat == job_last;
+    beat_issue.rotate = job_wp[LANE_W-1:0];
+    for (int unsigned lane = 0; lane < FIR_LANES; lane++) begin
+      beat_issue.use_tap[lane] = job_full || (beat_tap[lane] <= job_wp);
+    end
+    beat_issue.ch    = job_ch;
+    beat_issue.stamp = job_stamp;
+    beat_issue.flush = job_flush;
   end
 
   always_ff @(posedge clk) begin
@@ -342,63 +346,49 @@ module rdm_chan_fir
   end
 
   // PRODUCTS
-  logic signed [COEF_W-1:0] coef_even;
-  logic signed [COEF_W-1:0] coef_odd;
-  logic signed [SAMP_W-1:0] x_even_i;
-  logic signed [SAMP_W-1:0] x_even_q;
-  logic signed [SAMP_W-1:0] x_odd_i;
-  logic signed [SAMP_W-1:0] x_odd_q;
-  logic signed [COEF_W-1:0] operand_coef  [2];  // even, odd
-  logic signed [SAMP_W-1:0] operand_sample[4];  // even I, even Q, odd I, odd Q
-  logic signed [PART_W-1:0] part_upper    [4];
-  logic signed [PART_W-1:0] part_lower    [4];
+  localparam int unsigned OPERANDS = 2 * FIR_LANES;  // I and Q of every lane
 
-  assign coef_even = coef_data[COEF_W-1:0];
-  assign coef_odd  = coef_data[2*COEF_W-1:COEF_W];
+  logic signed [COEF_W-1:0] operand_coef  [FIR_LANES];
+  logic signed [SAMP_W-1:0] operand_sample[OPERANDS];   // lane l: I at 2l, Q at 2l + 1
+  logic signed [PART_W-1:0] part_upper    [OPERANDS];
+  logic signed [PART_W-1:0] part_lower    [OPERANDS];
 
-  // Taps outside the fill read as zero, so a restarted channel sees an empty line.
+  // Lane l takes its tap from bank (rotate - l) mod 4. Taps outside the fill read as zero, so a
+  // restarted channel sees an empty line. Operands are registered ahead of the multipliers, so
+  // the tap select and the RAM outputs stay out of the multiply cycle.
+  logic [LINE_W-1:0] lane_sample[FIR_LANES];
+
   always_comb begin
-    logic [LINE_W-1:0] sample_even;
-    logic [LINE_W-1:0] sample_odd;
-    sample_even = beat_pipe[2].swap ? line_odd : line_even;
-    sample_odd  = beat_pipe[2].swap ? line_even : line_odd;
-    if (!beat_pipe[2].use_even) begin
-      sample_even = '0;
+    for (int unsigned lane = 0; lane < FIR_LANES; lane++) begin
+      lane_sample[lane] = line_data[LANE_W'(beat_pipe[2].rotate - LANE_W'(lane))];
+      if (!beat_pipe[2].use_tap[lane]) begin
+        lane_sample[lane] = '0;
+      end
     end
-    if (!beat_pipe[2].use_odd) begin
-      sample_odd = '0;
-    end
-    x_even_i = sample_even[SAMP_W-1:0];
-    x_even_q = sample_even[LINE_W-1:SAMP_W];
-    x_odd_i  = sample_odd[SAMP_W-1:0];
-    x_odd_q  = sample_odd[LINE_W-1:SAMP_W];
   end
 
-  // Operands are registered ahead of the multipliers, so the tap select and the RAM outputs
-  // stay out of the multiply cycle.
   always_ff @(posedge clk) begin
-    operand_coef[0]   <= coef_even;
-    operand_coef[1]   <= coef_odd;
-    operand_sample[0] <= x_even_i;
-    operand_sample[1] <= x_even_q;
-    operand_sample[2] <= x_odd_i;
-    operand_sample[3] <= x_odd_q;
+    for (int unsigned lane = 0; lane < FIR_LANES; lane++) begin
+      operand_coef[lane]       <= coef_data[lane*COEF_W+:COEF_W];
+      operand_sample[2*lane]   <= lane_sample[lane][SAMP_W-1:0];
+      operand_sample[2*lane+1] <= lane_sample[lane][LINE_W-1:SAMP_W];
+    end
   end
 
   // Each product is taken as two partial products over the sample halves, which the pair adder
   // sums, because a whole 18 x 16 product in one cycle left little margin.
   always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < 4; lane++) begin
-      part_upper[lane] <= operand_coef[lane/2] * $signed(operand_sample[lane][SAMP_W-1:HALF_W]);
-      part_lower[lane] <= operand_coef[lane/2] * $signed({1'b0, operand_sample[lane][HALF_W-1:0]});
+    for (int unsigned index = 0; index < OPERANDS; index++) begin
+      part_upper[index] <= operand_coef[index/2]
+          * $signed(operand_sample[index][SAMP_W-1:HALF_W]);
+      part_lower[index] <= operand_coef[index/2]
+          * $signed({1'b0, operand_sample[index][HALF_W-1:0]});
     end
   end
 
   // ACCUMULATE
-  logic signed [     PROD_W:0] pair_i;
-  logic signed [     PROD_W:0] pair_q;
-  logic signed [FIR_ACC_W-1:0] acc_i;
-  logic signed [FIR_ACC_W-1:0] acc_q;
+  logic signed [   PROD_W:0] pair_sum[2][2];  // rail, lanes 0-1 and 2-3
+  logic signed [ QUAD_W-1:0] quad_sum[2];
 
   function automatic logic signed [PROD_W:0] product(logic signed [PART_W-1:0] upper,
                                                      logic signed [PART_W-1:0] lower);
@@ -406,36 +396,48 @@ module rdm_chan_fir
   endfunction
 
   always_ff @(posedge clk) begin
-    pair_i <= product(part_upper[0], part_lower[0]) + product(part_upper[2], part_lower[2]);
-    pair_q <= product(part_upper[1], part_lower[1]) + product(part_upper[3], part_lower[3]);
-  end
-
-  // The accumulator is split into halves with a registered carry. The upper half runs one beat
-  // behind the lower, and the lower half is held one cycle so that both meet at stage 7.
-  localparam int unsigned LOW_W = FIR_ACC_W / 2;
-  localparam int unsigned HIGH_W = FIR_ACC_W - LOW_W;
-
-  logic [FIR_ACC_W-1:0] pair_wide[2];
-  logic [    LOW_W-1:0] acc_low  [2];
-  logic [    LOW_W-1:0] acc_low_q[2];
-  logic                 low_carry[2];
-  logic [   HIGH_W-1:0] pair_high[2];
-  logic [   HIGH_W-1:0] acc_high [2];
-
-  assign pair_wide[0] = FIR_ACC_W'(pair_i);
-  assign pair_wide[1] = FIR_ACC_W'(pair_q);
-
-  always_ff @(posedge clk) begin
     for (int unsigned rail = 0; rail < 2; rail++) begin
-      {low_carry[rail], acc_low[rail]} <= (LOW_W + 1)'(beat_pipe[5].first ? '0 : acc_low[rail])
-          + (LOW_W + 1)'(pair_wide[rail][LOW_W-1:0]);
-      pair_high[rail] <= pair_wide[rail][FIR_ACC_W-1:LOW_W];
+      for (int unsigned half = 0; half < 2; half++) begin
+        pair_sum[rail][half] <= product(part_upper[4*half+rail], part_lower[4*half+rail])
+            + product(part_upper[4*half+2+rail], part_lower[4*half+2+rail]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned rail = 0; rail < 2; rail++) begin
-      acc_high[rail] <= (beat_pipe[6].first ? '0 : acc_high[rail]) + pair_high[rail]
+      quad_sum[rail] <= QUAD_W'(pair_sum[rail][0]) + QUAD_W'(pair_sum[rail][1]);
+    end
+  end
+
+  // The accumulator is split into halves with a registered carry. The upper half runs one beat
+  // behind the lower, and the lower half is held one cycle so that both meet at the last stage.
+  localparam int unsigned LOW_W = FIR_ACC_W / 2;
+  localparam int unsigned HIGH_W = FIR_ACC_W - LOW_W;
+
+  logic signed [FIR_ACC_W-1:0] acc_i;
+  logic signed [FIR_ACC_W-1:0] acc_q;
+  logic        [FIR_ACC_W-1:0] quad_wide[2];
+  logic        [    LOW_W-1:0] acc_low  [2];
+  logic        [    LOW_W-1:0] acc_low_q[2];
+  logic                        low_carry[2];
+  logic        [   HIGH_W-1:0] quad_high[2];
+  logic        [   HIGH_W-1:0] acc_high [2];
+
+  assign quad_wide[0] = FIR_ACC_W'(quad_sum[0]);
+  assign quad_wide[1] = FIR_ACC_W'(quad_sum[1]);
+
+  always_ff @(posedge clk) begin
+    for (int unsigned rail = 0; rail < 2; rail++) begin
+      {low_carry[rail], acc_low[rail]} <= (LOW_W + 1)'(beat_pipe[6].first ? '0 : acc_low[rail])
+          + (LOW_W + 1)'(quad_wide[rail][LOW_W-1:0]);
+      quad_high[rail] <= quad_wide[rail][FIR_ACC_W-1:LOW_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned rail = 0; rail < 2; rail++) begin
+      acc_high[rail] <= (beat_pipe[7].first ? '0 : acc_high[rail]) + quad_high[rail]
           + HIGH_W'(low_carry[rail]);
       acc_low_q[rail] <= acc_low[rail];
     end
@@ -467,8 +469,8 @@ module rdm_chan_fir
   logic                     item_data_beat;
   logic                     item_apply_beat;
 
-  assign item_data_beat  = beat_valid[7] && beat_pipe[7].mac && beat_pipe[7].last;
-  assign item_apply_beat = beat_valid[7] && beat_pipe[7].apply;
+  assign item_data_beat  = beat_valid[BEAT_STAGES] && beat_pipe[BEAT_STAGES].mac && beat_pipe[BEAT_STAGES].last;
+  assign item_apply_beat = beat_valid[BEAT_STAGES] && beat_pipe[BEAT_STAGES].apply;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -479,10 +481,10 @@ module rdm_chan_fir
   end
 
   always_ff @(posedge clk) begin
-    item_hdr.ch    <= beat_pipe[7].ch;
+    item_hdr.ch    <= beat_pipe[BEAT_STAGES].ch;
     item_hdr.kind  <= item_apply_beat ? KIND_APPLY : KIND_DATA;
-    item_hdr.flush <= item_apply_beat && beat_pipe[7].flush;
-    item_hdr.stamp <= beat_pipe[7].stamp;
+    item_hdr.flush <= item_apply_beat && beat_pipe[BEAT_STAGES].flush;
+    item_hdr.stamp <= beat_pipe[BEAT_STAGES].stamp;
     item_i         <= item_apply_beat ? '0 : round_sat(acc_i);
     item_q         <= item_apply_beat ? '0 : round_sat(acc_q);
   end

@@ -5,7 +5,7 @@ interface rdm_coef_if;
   logic                     req;
   logic                     write;
   logic [BANK_W-1:0]        bank;
-  logic [5:0]               tap;
+  logic [FIR_TAP_W-1:0]     tap;
   logic signed [COEF_W-1:0] wdata;
   logic                     ack;     // one cycle, request done
   logic signed [COEF_W-1:0] rdata;   // valid with ack on a read

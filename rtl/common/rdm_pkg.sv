@@ -13,7 +13,7 @@ package rdm_pkg;
   localparam int unsigned CIC_W       = 30;  // CIC integrators and combs
   localparam int unsigned SAMP_W      = 16;  // CIC output, FIR delay line, 4-sps sample
   localparam int unsigned COEF_W      = 18;  // FIR tap
-  localparam int unsigned FIR_ACC_W   = 40;
+  localparam int unsigned FIR_ACC_W   = 42;  // 256 full-scale products need more than 40
   localparam int unsigned PWR_W       = 32;  // radiometer state and thresholds
   localparam int unsigned LEVEL_W     = 5;   // level exponent floor(log2 p)
   localparam int unsigned ISI_W       = 18;  // interpolated ISI-free points
@@ -30,7 +30,9 @@ package rdm_pkg;
   localparam int unsigned CIC_ORDER   = 4;
   localparam int unsigned CIC_DECIM   = 8;
   localparam int unsigned CIC_SHIFT   = 14;
-  localparam int unsigned FIR_TAPS    = 64;
+  localparam int unsigned FIR_TAPS    = 256; // longest filter, 32 taps per unit of decimation
+  localparam int unsigned FIR_TAP_W   = 8;   // tap index in a coefficient bank
+  localparam int unsigned FIR_LANES   = 4;   // taps per beat
   localparam int unsigned FIR_SHIFT   = 17;
   localparam int unsigned NUM_BANKS   = 8;
   localparam int unsigned BANK_W      = 3;

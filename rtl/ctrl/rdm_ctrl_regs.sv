@@ -91,20 +91,21 @@ module rdm_ctrl_regs #(
   logic [5:0]       channel_num;
   logic [IDX_W-1:0] channel_idx;
   logic [BANK_W-1:0] coef_bank;
-  logic [5:0]       coef_tap;
+  logic [FIR_TAP_W-1:0] coef_tap;
 
   assign global_word  = paddr[5:2];
   assign channel_word = paddr[6:2];
   assign channel_num  = paddr[12:7];
   assign channel_idx  = channel_num[IDX_W-1:0];
-  assign coef_bank    = paddr[10:8];
-  assign coef_tap     = paddr[7:2];
+  // The window starts at 0x1000, so the bank is paddr[12:10] less 4.
+  assign coef_bank    = {~paddr[12], paddr[11:10]};
+  assign coef_tap     = paddr[9:2];
 
   always_comb begin
     area = AREA_NONE;
     if (paddr[15:6] == '0 && global_word <= REG_BUSY_HI) begin
       area = AREA_GLOBAL;
-    end else if (paddr[15:11] == 5'b00010) begin
+    end else if (paddr[15:14] == 2'b00 && (paddr[13] ^ paddr[12])) begin
       area = AREA_COEF;
     end else if (paddr[15:13] == 3'b010 && 32'(channel_num) < NUM_CH) begin
       if (channel_word < 5'(SHADOW_WORDS - 4)) begin
@@ -175,7 +176,7 @@ module rdm_ctrl_regs #(
   logic [IDX_W-1:0]  req_ch;
   logic [3:0]        req_word;
   logic [BANK_W-1:0] req_bank;
-  logic [5:0]        req_tap;
+  logic [FIR_TAP_W-1:0] req_tap;
   logic              req_flush;
   logic [1:0]        wait_count;
   logic              done_error;

@@ -27,7 +27,7 @@ module rdm_chan_wrap
   input  logic                                 coef_req,
   input  logic                                 coef_write,
   input  logic [BANK_W-1:0]                    coef_bank,
-  input  logic [5:0]                           coef_tap,
+  input  logic [FIR_TAP_W-1:0]                 coef_tap,
   input  logic signed [COEF_W-1:0]             coef_wdata,
   output logic                                 coef_ack,
   output logic signed [COEF_W-1:0]             coef_rdata,
