@@ -366,7 +366,7 @@ module tb_chan;
     coef.req   <= 1'b1;
     coef.write <= write;
     coef.bank  <= 3'(bank);
-    coef.tap   <= 6'(tap);
+    coef.tap   <= 8'(tap);
     coef.wdata <= 18'(value);
     latency  = 0;
     fir_busy = 1'b0;
@@ -410,6 +410,7 @@ module tb_chan;
   int  input_q    [$];
   int  tone_step;
   real tone_phase;
+  bit  full_scale;  // every input sample is (32767, 32767)
 
   function automatic int clip16(real value);
     if (value > 32767.0) return 32767;
@@ -422,6 +423,11 @@ module tb_chan;
     if (file_mode) begin
       i = input_i[index];
       q = input_q[index];
+      return;
+    end
+    if (full_scale) begin
+      i = 32767;
+      q = 32767;
       return;
     end
     if (index % 997 < 24) begin
@@ -537,6 +543,7 @@ module tb_chan;
     peak_level    = 0;
     worst_latency = 0;
     tone_step     = $urandom_range(3000) + 100;
+    full_scale    = 1'b0;
     apply_reset(4);
   endtask
 
@@ -551,7 +558,7 @@ module tb_chan;
   // COEFFICIENT SETS
   task automatic load_random_banks();
     for (int bank = 0; bank < 8; bank++) begin
-      for (int tap = 0; tap < 64; tap++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
         if (bank == 3) begin
           coef_write(bank, tap, 90000 + int'($urandom_range(40000)));
         end else begin
@@ -723,7 +730,10 @@ module tb_chan;
     end
   endtask
 
+  // With every sink cycle ready, the last output of an aligned sweep at 2,400 sym/s may be at most
+  // 66·NUM_CH + 47 cycles behind its sample, the channelizer's share of the D_APPLY budget.
   task automatic case_aligned(int rate, int samples, int ready);
+    int bound;
     start_case($sformatf("aligned rate %0d", rate), ready);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       add_event(5, ch, 1'b1, rate, rate, -280000.0 + 11700.0 * ch, 1'b0);
@@ -731,6 +741,10 @@ module tb_chan;
     sort_events();
     send_samples(samples, spacing_for(NUM_CH, NUM_CH * units_of(rate)));
     finish_case();
+    bound = 66 * NUM_CH + 47;
+    if (rate == 0 && ready == 100 && worst_latency > bound) begin
+      fail($sformatf("latency %0d cycles exceeds %0d", worst_latency, bound));
+    end
   endtask
 
   task automatic case_live();
@@ -763,11 +777,11 @@ module tb_chan;
       send_samples(2000, spacing_for(4, 16));
       begin
         repeat (3000) @(posedge clk);
-        for (int tap = 0; tap < 64; tap++) begin
+        for (int tap = 0; tap < TAPS; tap++) begin
           coef_write(5, tap, int'($urandom_range(16383)) - 8192);
           coef_write(6, tap, int'($urandom_range(262143)) - 131072);
         end
-        for (int tap = 0; tap < 64; tap++) begin
+        for (int tap = 0; tap < TAPS; tap++) begin
           coef_check(5, tap);
           coef_check(6, tap);
         end
@@ -902,6 +916,75 @@ module tb_chan;
     finish_case();
   endtask
 
+  // FULL-SCALE ACCUMULATOR
+  // Channel 0 turns 1/8 of a turn a sample until sample 1001, where a commit that keeps its
+  // phase sets the frequency to zero with the NCO at 1/8 turn. A full-scale input on both rails
+  // then lands on the I rail alone, and with every tap at +131,071 the 256-tap sum passes 2^39,
+  // where a 40-bit accumulator would wrap.
+  task automatic case_full_scale();
+    start_case("full-scale accumulator", 100);
+    full_scale = 1'b1;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      coef_write(4, tap, 131071);
+    end
+    add_event(0, 0, 1'b1, 0, 4, 76800.0, 1'b0);
+    add_event(1001, 0, 1'b1, 0, 4, 0.0, 1'b0);
+    add_event(1001, 9, 1'b1, 2, 4, 0.0, 1'b0);
+    sort_events();
+    saturated = 0;
+    send_samples(3300, spacing_for(2, 5));
+    finish_case();
+    $display("[%0s] peak accumulator %0d, %0d saturated outputs", case_name, model.peak_acc,
+             saturated);
+    if (model.peak_acc < (longint'(1) << 39)) begin
+      fail("the accumulator never passed 2^39");
+    end
+    for (int tap = 0; tap < TAPS; tap++) begin
+      coef_write(4, tap, int'($urandom_range(16383)) - 8192);
+    end
+  endtask
+
+  // RATE CHANGE ON A LIVE CHANNEL
+  // Channel 4 goes from 256 taps to 64, then 128, then back to 256 on one bank. The first commit
+  // lands on a sample whose CIC output starts a 256-tap job, so the marker follows that job.
+  task automatic case_rate_change();
+    start_case("rate change", 80);
+    add_event(0, 4, 1'b1, 0, 1, 21000.0, 1'b0);
+    add_event(0, 5, 1'b1, 0, 6, -26000.0, 1'b0);
+    add_event(2304, 4, 1'b1, 2, 1, 21000.0, 1'b0);
+    add_event(2900, 4, 1'b1, 1, 1, 22000.0, 1'b0);
+    add_event(3701, 4, 1'b1, 0, 1, 21000.0, 1'b1);
+    sort_events();
+    send_samples(6000, spacing_for(2, 5));
+    finish_case();
+  endtask
+
+  // BANK REUSE AFTER RELEASE
+  // Channel 2 moves from bank 7 to bank 0. Control releases bank 7 once the marker retires, which
+  // is after it leaves the channelizer, so the bench rewrites all 256 taps of bank 7 from that
+  // cycle under traffic and then starts channel 3 on it.
+  task automatic case_bank_release();
+    start_case("bank reuse after release", 90);
+    add_event(0, 2, 1'b1, 0, 7, 15000.0, 1'b0);
+    add_event(1500, 2, 1'b1, 0, 0, 15000.0, 1'b0);
+    sort_events();
+    fork
+      send_samples(5200, spacing_for(2, 2));
+      begin
+        do @(posedge clk);
+        while (!(out.valid && out.ready && out.hdr.kind == KIND_APPLY && out.hdr.ch == 6'd2 &&
+                 sample_count > 1000));
+        for (int tap = 0; tap < TAPS; tap++) begin
+          coef_write(7, tap, int'($urandom_range(65535)) - 32768);
+        end
+        add_event(int'(sample_count) + 2, 3, 1'b1, 0, 7, -15000.0, 1'b0);
+        $display("[%0s] bank 7 rewritten, channel 3 starts at sample %0d", case_name,
+                 int'(sample_count) + 2);
+      end
+    join
+    finish_case();
+  endtask
+
   // MAIN
   initial begin
     string directory;
@@ -932,13 +1015,17 @@ module tb_chan;
     rst_n <= 1'b1;
     @(posedge clk);
     load_random_banks();
-    for (int tap = 0; tap < 64; tap += 7) begin
+    for (int tap = 0; tap < TAPS; tap += 7) begin
       coef_check(tap % 8, tap);
     end
 
     if ($value$plusargs("case=%s", case_only)) begin
       case (case_only)
         "bank_reuse_after_flush": case_bank_reuse_after_flush();
+        "full_scale": case_full_scale();
+        "rate_change": case_rate_change();
+        "bank_release": case_bank_release();
+        "aligned": case_aligned(0, 2400, 100);
         default: fail($sformatf("no case named %s", case_only));
       endcase
     end else if ($value$plusargs("vectors=%s", directory)) begin
@@ -949,8 +1036,11 @@ module tb_chan;
       case_coef();
       case_overrun();
       case_reset();
-      case_aligned(0, 1200, 100);
+      case_rate_change();
+      case_bank_release();
+      case_aligned(0, 2400, 100);
       case_aligned(1, 700, 90);
+      case_full_scale();
       for (int k = 0; k < 3; k++) begin
         case_random(k);
       end

@@ -2,7 +2,7 @@
 package tb_chan_ref_pkg;
 
   localparam int MAX_CH = 48;
-  localparam int TAPS = 64;
+  localparam int TAPS = 256;  // bank size and delay-line length
   localparam int BANKS = 8;
   localparam longint CIC_MASK = (longint'(1) << 30) - 1;
 
@@ -36,6 +36,10 @@ package tb_chan_ref_pkg;
       1:       return 4;
       default: return 2;
     endcase
+  endfunction
+
+  function automatic int taps_of(int rate);
+    return 32 * decimation(rate);
   endfunction
 
   function automatic int units_of(int rate);
@@ -138,12 +142,14 @@ package tb_chan_ref_pkg;
     int             count    [MAX_CH];
     int             cic_count[MAX_CH];
     int             line     [MAX_CH] [   2] [TAPS];
+    longint         peak_acc;  // largest accumulator magnitude since the last reset
 
     item_t          out_exp  [MAX_CH] [   $];
     triple_t        mix_exp  [MAX_CH] [   $];
     triple_t        cic_exp  [MAX_CH] [   $];
 
     function void reset();
+    peak_acc = 0;
       for (int ch = 0; ch < MAX_CH; ch++) begin
         en[ch] = 1'b0;
         out_exp[ch].delete();
@@ -205,9 +211,11 @@ package tb_chan_ref_pkg;
           if (j % d == d - 1) begin
             for (int rail = 0; rail < 2; rail++) begin
               acc[rail] = 0;
-              for (int t = 0; t < TAPS && t <= j; t++) begin
+              for (int t = 0; t < taps_of(rate[ch]) && t <= j; t++) begin
                 acc[rail] += longint'(coef[bank[ch]][t]) * longint'(line[ch][rail][(j-t)%TAPS]);
               end
+              if (acc[rail] > peak_acc) peak_acc = acc[rail];
+              if (-acc[rail] > peak_acc) peak_acc = -acc[rail];
             end
             out_exp[ch].push_back('{1'b0, 1'b0, stamp, saturate16((acc[0] + 65536) >>> 17),
                                   saturate16((acc[1] + 65536) >>> 17)});
