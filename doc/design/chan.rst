@@ -61,36 +61,57 @@ FIR
 ---
 
 The FIR takes one queue entry a cycle. It reads the channel's FIR context in
-the take cycle and, in the next cycle, writes the CIC output into the even or
-odd delay-line bank at ring index ``wp`` and updates the context. A context
-read that meets the previous entry's write is served from a forwarding
-register, so back-to-back entries of one channel are correct.
+the take cycle and, in the next cycle, writes the CIC output into the delay
+line at ring index ``wp`` and updates the context. A context read that meets
+the previous entry's write is served from a forwarding register, so
+back-to-back entries of one channel are correct.
 
-An entry whose CIC output completes a decimation period starts a job of 32
-beats. Beat p reads the coefficient pair {bank, p} and taps 2p and 2p+1 from
-the two banks at ring indices wp − 2p and wp − 2p − 1, one of which is always
-even. Taps past the channel's fill are replaced by zero, so a restarted
-channel sees an empty line without clearing it. The selected taps and
-coefficients are registered before the multipliers. Each product is formed as
-two registered partial products over the upper and lower bytes of the sample,
-and the pair adder sums all four of a rail. The accumulator holds 40 bits in
-two 20-bit halves with a registered carry, the upper half one beat behind the
-lower. The result is rounded and saturated to 16 bits. A marker adds one beat after the job, so the APPLY item
-leaves after the last DATA item of the old set.
+The delay line holds 256 entries per channel in four banks, with ring index r
+in bank r mod 4 at row r div 4. An entry whose CIC output completes a
+decimation period starts a job of 8·D beats (64, 32 or 16). Beat p reads the
+coefficient word {bank, p} and taps 4p to 4p + 3, which sit at the four
+consecutive ring indices wp − 4p − 3 to wp − 4p, one in each bank. Bank b is
+read at row (wp div 4) − p, less one when b > wp mod 4, and its tap goes to
+lane (wp − b) mod 4. Taps past the channel's fill are replaced by zero, so a
+restarted channel sees an empty line without clearing it. The job length
+comes from the rate in the channel's context, so a rate change takes effect
+with the marker, and a channel at 4,800 or 9,600 sym/s reads only the first
+128 or 64 taps of its bank.
 
-The next entry is taken in the cycle of the job's last beat, so a job costs 33
-cycles and an entry without an output costs one. Delay-line writes and reads
-never fall in the same cycle.
+=======  ==============================================================
+stage    work
+=======  ==============================================================
+issue    delay-line and coefficient reads
+1..2     RAM read, RAM output register
+3        lane select, fill mask, operand registers
+4        partial products, coefficient by each byte of the sample
+5        two products per rail and lane pair
+6        sum of the four lanes per rail, 36 bits
+7        lower 21 bits of the accumulator, carry registered
+8        upper 21 bits of the accumulator, one beat behind
+item     rounding R(acc, 17), saturation to 16 bits
+=======  ==============================================================
+
+The accumulator has 42 bits, so a sum of 256 full-scale products cannot wrap.
+A marker adds one beat after the job, so the APPLY item leaves after the last
+DATA item of the old set.
+
+The next entry is taken in the cycle of the job's last beat, so a job costs
+8·D + 1 cycles and an entry without an output costs one. That is 9·D cycles for
+every 8·D input samples of a channel, 54 cycles per sample for 48 channels.
+Delay-line writes and reads use separate ports of two-port RAMs.
 
 Coefficient port
 ----------------
 
-Host accesses use cycles in which the FIR issues no beat. The FIR has
-priority, and a job leaves at least one free cycle every 33, so a host access
-waits at most 33 cycles. The host holds ``req`` until ``ack``. A write is
-acknowledged in the cycle after it is done and a read three cycles after it
-is issued, with ``rdata``. A request seen in the cycle after an ack is
-ignored, because it belongs to the access just finished.
+A coefficient word holds taps 4p to 4p + 3 of one bank, tap 4p + l in bits
+[18·l + 17 : 18·l], and the host writes one tap with the bit mask. Host
+accesses use cycles in which the FIR issues no beat. The FIR has priority,
+and a job leaves at least one free cycle every 65, so a host access waits at
+most 65 cycles. The host holds ``req`` until ``ack``. A write is acknowledged
+in the cycle after it is done and a read three cycles after it is issued,
+with ``rdata``. A request seen in the cycle after an ack is ignored, because
+it belongs to the access just finished.
 
 Context stores
 --------------
@@ -102,35 +123,36 @@ NCO                       48 × 67 bits (phase, frequency,   read P1, write P3
                           decimation phase), flops
 CIC integrators           48 × 240 bits, SRAM               read C0, write C4
 CIC comb delays           48 × 240 bits, SRAM               read C2, write C6
-FIR context               48 × 12 bits (wp, full, rate,     read at take, write
+FIR context               48 × 14 bits (wp, full, rate,     read at take, write
                           bank), flops                      one cycle later
-delay line, even and odd  2 × 1,536 × 32 bits, SRAM         one write per entry,
-                                                            two reads per beat
-coefficients              256 × 36 bits, SRAM               one access a cycle
-FIR queue                 256 × 62 bits, SRAM               one push, one read
+delay line, four banks    4 × 3,072 × 32 bits, SRAM         one write per entry,
+                                                            four reads per beat
+coefficients              512 × 72 bits, SRAM               one access a cycle
+FIR queue                 512 × 62 bits, SRAM               one push, one read
 output queue              4 × 56 bits, flops                one push, one read
 ========================  ===============================  =========================
+
+The small build has 4 × 512 × 32 bits of delay line and a FIR queue of
+32 × 62 bits in flops.
 
 Queues
 ------
 
 The FIR queue depth is the next power of two above
-``NUM_CH·(1 + ceil(34·NUM_CH / (8·(NUM_CH + 16))))``. The worst case is every
-channel restarted on one sample, so that all CIC outputs land in one sweep and
-each starts a job. That batch costs 34·NUM_CH cycles, and while it runs a new
-batch of NUM_CH entries arrives every 8 samples at a spacing of at least
-NUM_CH + 16 cycles. Each queue also holds three prefetched entries.
+``NUM_CH·(1 + ceil(65·NUM_CH / (8·(NUM_CH + 16))))``, derived in the
+specification for every channel at 2,400 sym/s restarted on one sample. Each
+queue also holds three prefetched entries.
 
-=========  =====  ===============  ======  ===============================
-build      N      bound (entries)   depth   measured peak
-=========  =====  ===============  ======  ===============================
-large      48     240              256     144 (48 channels at 2,400 sym/s,
+=========  =====  ===============  ======  ======================================
+build      N      bound (entries)  depth   measured peak (``make TESTS=chan test``)
+=========  =====  ===============  ======  ======================================
+large      48     384              512     288 (48 channels at 2,400 sym/s,
                                            S = 64)
-small      8      24               32      not run
-=========  =====  ===============  ======  ===============================
+small      8      32               32      not run
+=========  =====  ===============  ======  ======================================
 
 The bound assumes that PWR takes each item within a few cycles. A stall of PWR
-holds the FIR, and the 16 spare entries of the large build cover about 170
+holds the FIR, and the 128 spare entries of the large build cover about 1,360
 stalled cycles at the worst-case arrival rate.
 
 The output queue needs no derivation, because the FIR starts an entry only
@@ -147,16 +169,16 @@ with it is:
 
 * up to NUM_CH + 3 cycles to the sample's slot;
 * 26 cycles through the slot pipeline and 4 through the queue;
-* the jobs ahead of it in the queue, at most 33·(NUM_CH − 1) cycles when every
+* the jobs ahead of it in the queue, at most 65·(NUM_CH − 1) cycles when every
   channel's output lands in one sweep;
-* 35 cycles for its own job, 8 through the MAC pipeline and 4 through the
+* 66 cycles for its own job, 9 through the MAC pipeline and 4 through the
   output queue.
 
-That is at most 34·NUM_CH + 47 cycles, 1,679 cycles for 48 channels
-(26 samples at S_min = 64) and 319 cycles for 8 channels. The testbench
-measured 1,630 cycles in the aligned cases of 48 channels.
-This share of D_APPLY is large. It is about 82% of the 32·S_min cycles that
-the specification allows for the whole chain to the framer at S_min = 64.
+That is at most 66·NUM_CH + 47 cycles, 3,215 cycles for 48 channels
+(50 samples at S_min = 64) and 575 cycles for 8 channels. The testbench
+measured 3,165 cycles in the aligned case of 48 channels at 2,400 sym/s
+(``make TESTS=chan test``). The detector is slower than one output every 65
+cycles, so it still sets the pace of the chain that D_APPLY covers.
 
 Settled here
 ------------
@@ -167,7 +189,7 @@ These points are not fixed by the specification and were settled in this unit.
   ``s_axis_tvalid``.
 * The first slot of a sweep waits for ``REUSE_GAP`` after the previous sweep.
 * A marker shares the queue entry of its slot's CIC output.
-* Coefficient words hold tap 2p in bits [17:0] and tap 2p + 1 in bits [35:18].
+* Coefficient words hold taps 4p to 4p + 3, tap 4p + l in bits [18·l + 17 : 18·l].
 * The coefficient handshake and the ignored request after an ack, as above.
 
 Verification
@@ -183,6 +205,12 @@ with the bit-exact model's files.
 case                           covers
 =============================  ==================================================
 rates                          all three rates, a bank of large taps that saturates
+full-scale accumulator         every tap at +131,071 and a full-scale input with
+                               the NCO held at 1/8 turn, so the sum passes 2^39
+rate change                    a live channel goes from 256 taps to 64, 128 and 256
+                               on one bank, the first change behind a 256-tap job
+bank reuse after release       all 256 taps of a bank rewritten once the marker
+                               that left it is out, then a new channel on it
 live apply                     frequency change on a live channel, flush with a
                                change of rate, disable and re-enable, a marker for
                                a disabled channel, two markers in one sweep
@@ -193,7 +221,8 @@ overrun                        spacing of 4 cycles, overruns and the reuse gap
 reset in traffic               reset mid-run, a sample and a coefficient read in
                                the first cycle after it
 aligned                        48 channels restarted on one sample at 2,400
-                               (S = 64) and 4,800 sym/s (S = 100)
+                               (S = 64) and 4,800 sym/s (S = 100), with the
+                               latency bound of 66·NUM_CH + 47 cycles checked
 random                         random enables, applies, flushes and disables
 vectors                        the bit-exact model's rate, mixed, aligned,
                                frequency change and enable cases
