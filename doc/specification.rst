@@ -224,13 +224,35 @@ coefficient set must reject at least 40 dB. The generated sets give the
 following, as measured by the model self-checks of ``make test``. Ripple is
 peak to peak over \|f\| ≤ 1.125·Rs after the CIC droop.
 
-=========  ====  =========  =======  ======================
+=========  ====  =========  =======  ===============
 rate       taps  rejection  ripple   stopband from 1.375·Rs
 =========  ====  =========  =======  ======================
 2,400      256   49.8 dB    0.48 dB  42.1 dB
 4,800      128   49.5 dB    0.47 dB  41.7 dB
 9,600      64    49.3 dB    0.51 dB  41.1 dB
 =========  ====  =========  =======  ======================
+=======
+The FIR takes four taps a cycle. A CIC output that completes an output costs
+8·D + 1 cycles (65 at 2,400 sym/s), and any other CIC output costs one, so a
+channel costs 9·D cycles for every 8·D input samples, which is 9/8 of a cycle
+per input sample at every rate. The FIR load is therefore 54 cycles per input
+sample for 48 channels and 9 for 8 channels.
+
+The FIR input queue is sized for the aligned worst case, in which every
+channel runs at 2,400 sym/s and was restarted on one sample, so that every
+channel's CIC output lands in one sweep and starts a 65-cycle job. While that
+batch of 65·N cycles runs, a sweep of N further entries arrives every 8
+samples, and at a spacing of at least N + 16 cycles no more than
+ceil(65·N / (8·(N + 16))) sweeps arrive. The batch finishes, and the entries
+behind it drain at one a cycle, well before the next batch 64 samples later.
+The queue therefore holds at most N·(1 + ceil(65·N / (8·(N + 16)))) entries:
+
+==========  ==  ==============  ============
+build       N   bound           queue depth
+==========  ==  ==============  ============
+large       48  384 entries     512
+small       8   32 entries      32
+==========  ==  ==============  ============
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
@@ -259,6 +281,11 @@ spacing in cycles is::
 
 where N_sweep is the number of channels in the sweep and U is the rate units
 in use. No internal queue may overflow at any spacing of at least S_min.
+
+The FIR does not raise S_min. Its load of 9·N_sweep/8 cycles per sample stays
+below N_sweep + 16 for every sweep up to 128 channels, so it is 54 of 64 cycles
+for 48 channels at 2,400 sym/s in the large build (S_min = 64) and 9 of 50
+cycles for 8 channels at 2,400 sym/s in the small build (S_min = 50).
 
 Channel spacing
 ~~~~~~~~~~~~~~~
@@ -586,11 +613,14 @@ D_APPLY must exceed the latency from accepting a sample to the framer's report
 of a symbol stamped with it. Every unit design note bounds its own share of
 that latency at the minimum spacing, and the shares run in parallel where the
 units overlap. The longest chain is the aligned case, where every channel's
-symbol reaches the detector in one sweep. The channelizer's FIR then needs up
-to 1,679 cycles for 48 outputs and the detector sets the pace at about 97
-cycles a symbol, so the last report comes about 4,850 cycles after its
-sample. At S_min = 64 (48 channels at 2,400 sym/s) that is about 76 samples,
-inside the 128 of D_APPLY.
+symbol reaches the detector in one sweep. The channelizer then needs up to
+66·N + 47 cycles for N outputs of 256 taps, 3,215 cycles for 48 and 575 for 8.
+That is one output every 65 cycles, faster than the detector, which sets the
+pace at about 97 cycles a symbol. The last report therefore comes about 4,880
+cycles after its sample in the large build, which is about 77 samples at
+S_min = 64 (48 channels at 2,400 sym/s), and about 1,000 cycles in the small
+build, about 20 samples at S_min = 50. Both are inside the 128 of D_APPLY, so
+D_APPLY and S_min are unchanged by the longer filters.
 
 A park report reaches control within D_APPLY samples of n_p, but
 the time from injection to retirement depends on the queues behind the
