@@ -224,14 +224,14 @@ coefficient set must reject at least 40 dB. The generated sets give the
 following, as measured by the model self-checks of ``make test``. Ripple is
 peak to peak over \|f\| ≤ 1.125·Rs after the CIC droop.
 
-=========  ====  =========  =======  ===============
+=========  ====  =========  =======  ======================
 rate       taps  rejection  ripple   stopband from 1.375·Rs
 =========  ====  =========  =======  ======================
 2,400      256   49.8 dB    0.48 dB  42.1 dB
 4,800      128   49.5 dB    0.47 dB  41.7 dB
 9,600      64    49.3 dB    0.51 dB  41.1 dB
 =========  ====  =========  =======  ======================
-=======
+
 The FIR takes four taps a cycle. A CIC output that completes an output costs
 8·D + 1 cycles (65 at 2,400 sym/s), and any other CIC output costs one, so a
 channel costs 9·D cycles for every 8·D input samples, which is 9/8 of a cycle
