@@ -328,7 +328,7 @@ module tb_ctrl_out;
   endtask
 
   // COEFFICIENT RAM MODEL
-  logic signed [17:0] coef_mem [8][64];
+  logic signed [17:0] coef_mem [8][256];
 
   initial begin
     coef.ack   = 1'b0;
