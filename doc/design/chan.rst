@@ -148,7 +148,8 @@ build      N      bound (entries)  depth   measured peak (``make TESTS=chan test
 =========  =====  ===============  ======  ======================================
 large      48     384              512     288 (48 channels at 2,400 sym/s,
                                            S = 64)
-small      8      32               32      not run
+small      8      32               32      9 (8 channels at 2,400 sym/s,
+                                           S = 50)
 =========  =====  ===============  ======  ======================================
 
 The bound assumes that PWR takes each item within a few cycles. A stall of PWR
@@ -175,9 +176,10 @@ with it is:
   output queue.
 
 That is at most 66·NUM_CH + 47 cycles, 3,215 cycles for 48 channels
-(50 samples at S_min = 64) and 575 cycles for 8 channels. The testbench
-measured 3,165 cycles in the aligned case of 48 channels at 2,400 sym/s
-(``make TESTS=chan test``). The detector is slower than one output every 65
+(50 samples at S_min = 64) and 575 cycles for 8 channels. In the aligned case
+at 2,400 sym/s the testbench measured 3,165 cycles for 48 channels
+(``make TESTS=chan test``) and 566 cycles for 8 (``make TESTS=chan_small
+test``), and it fails a case above the bound. The detector is slower than one output every 65
 cycles, so it still sets the pace of the chain that D_APPLY covers.
 
 Settled here
@@ -199,7 +201,8 @@ The testbench (dv/tb/chan) plays control on the scheduling interface and
 drives the coefficient port and a sink with random ready. It compares every
 mixer output, every CIC output and every item on the output link with a
 behavioural model written from the specification, and in vector mode also
-with the bit-exact model's files.
+with the bit-exact model's files. It runs at the large build's size, and
+dv/tb/chan_small runs its aligned case at the small build's size.
 
 =============================  ==================================================
 case                           covers
@@ -225,5 +228,5 @@ aligned                        48 channels restarted on one sample at 2,400
                                latency bound of 66·NUM_CH + 47 cycles checked
 random                         random enables, applies, flushes and disables
 vectors                        the bit-exact model's rate, mixed, aligned,
-                               frequency change and enable cases
+                               frequency change, enable and full-tap cases
 =============================  ==================================================

@@ -1,10 +1,12 @@
 // Channelizer testbench against the behavioural model and the bit-exact model's vectors.
-module tb_chan;
+module tb_chan
   import rdm_pkg::*;
   import tb_chan_ref_pkg::*;
+#(
+    parameter int NUM_CH = 48,
+    parameter int BUDGET = 96
+);
 
-  localparam int NUM_CH = 48;
-  localparam int BUDGET = 96;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam int DRAIN_CYCLES = 60_000;
 
