@@ -99,7 +99,7 @@ DATA item of the old set.
 The next entry is taken in the cycle of the job's last beat, so a job costs
 8·D + 1 cycles and an entry without an output costs one. That is 9·D cycles for
 every 8·D input samples of a channel, 54 cycles per sample for 48 channels.
-Delay-line writes and reads use separate ports of two-port RAMs.
+Delay-line writes and reads never fall in the same cycle.
 
 Coefficient port
 ----------------
