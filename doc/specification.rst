@@ -282,10 +282,10 @@ spacing in cycles is::
 where N_sweep is the number of channels in the sweep and U is the rate units
 in use. No internal queue may overflow at any spacing of at least S_min.
 
-The FIR does not raise S_min. Its load of 9·N_sweep/8 cycles per sample stays
-below N_sweep + 16 for every sweep up to 128 channels, so it is 54 of 64 cycles
-for 48 channels at 2,400 sym/s in the large build (S_min = 64) and 9 of 50
-cycles for 8 channels at 2,400 sym/s in the small build (S_min = 50).
+The FIR does not raise S_min. Its load of 9·N_sweep/8 cycles per sample is
+below N_sweep + 16 for any sweep of fewer than 128 channels. It is 54 of 64
+cycles for 48 channels at 2,400 sym/s in the large build (S_min = 64) and 9 of
+50 cycles for 8 channels at 2,400 sym/s in the small build (S_min = 50).
 
 Channel spacing
 ~~~~~~~~~~~~~~~
