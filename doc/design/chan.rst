@@ -177,7 +177,7 @@ with it is:
 
 That is at most 66·NUM_CH + 47 cycles, 3,215 cycles for 48 channels
 (50 samples at S_min = 64) and 575 cycles for 8 channels. In the aligned case
-at 2,400 sym/s the testbench measured 3,165 cycles for 48 channels
+at 2,400 sym/s the testbench measured up to 3,166 cycles for 48 channels
 (``make TESTS=chan test``) and 566 cycles for 8 (``make TESTS=chan_small
 test``), and it fails a case above the bound. The detector is slower than one output every 65
 cycles, so it still sets the pace of the chain that D_APPLY covers.
