@@ -232,8 +232,12 @@ a worst case because the neighbour's power sits mostly far from the edge of
 its band. The two neighbours then add −17 dB of interference to the noise of
 Es/N0 = 15 dB, which leaves 9.9 dB of Eb/(N0 + I0). The weak channel alone
 reaches a BER of 1e-3 near 8.3 dB, and at 9.9 dB fewer than 0.1 errors are
-expected in 496 bits. With the 64-tap sets that the channelizer had before, the
-same count gives 4.6 dB and tens of errors.
+expected in 496 bits. The bound is loose, because the detector's
+pseudo-matched filter removes much of what the FIR passes. The 64-tap set
+that 2,400 sym/s had before (13.8 dB of rejection by the definition of the
+specification) gave no error in 20,160 bits at 12 dB in the bit-exact model,
+so the short case would not catch it. ``make target-adjacent`` does, with a
+BER ratio of 25 over 40,320 bits at 8.25 dB.
 
 ``make target-adjacent`` gives the long figure outside CI. It runs the
 bit-exact model's receiver, not the design, on 100,000 bits at each rate, once

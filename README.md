@@ -90,7 +90,8 @@ runs `make -k lint test elab coverage formal mutants-ci`.
   `make top-stress-long` runs the random soak on many seeds.
 - `make targets` measures the receiver targets on the design (one target
   each: `target-ber`, `target-fixed`, `target-detect`, `target-false-alarm`,
-  `target-fade`).
+  `target-fade`), and `target-adjacent` the adjacent-channel BER on the
+  bit-exact model's receiver.
 - `make synth` synthesizes and times the large build at 61.44 MHz at the slow
   corner, with reports in build/synth/.
 - `make pnr` lays out each unit, checks the layout figures (`pnr-check`) and
@@ -151,6 +152,19 @@ counted as errors is given beside it. The models give the same picture over
 600 bursts a point: at 11 dB a BER of 5.0e-3 in the floating-point receiver
 and 5.3e-3 in the bit-exact one, and 1e-3 at 12.79 and 12.81 dB
 (doc/test_conditions.rst gives the command and where the loss lies).
+
+A weak channel between two neighbours 20 dB stronger at 2.5·Rs may have at
+most 1.5 times the BER it has alone on the same noise, at the AWGN point
+where it alone is near 1e-3. `make target-adjacent` measures this on the
+bit-exact model's receiver, 100,800 bits a rate, seed 1, because the design
+would take hours for 100,000 bits at 2,400 sym/s. The design runs the short
+adjacent cases in `make test`, bit-exact against the model.
+
+| rate | Eb/N0 | BER alone | BER with neighbours | ratio |
+|---|---|---|---|---|
+| 2,400 | 8.25 dB | 1.58e-3 | 1.69e-3 | 1.07, met |
+| 4,800 | 8.5 dB | 1.02e-3 | 9.23e-4 | 0.90, met |
+| 9,600 | 8.5 dB | 1.38e-3 | 1.13e-3 | 0.82, met |
 
 ### Synthesis
 
@@ -271,11 +285,8 @@ in dv/known_issues.txt. The other open points are these.
 - A 30 dB fade that starts inside the sync word still opens the burst (the
   radiometer lags about 11 symbols), and the burst decodes with many errors,
   every word carrying the fade tag.
-- At 2,400 sym/s the 64-tap FIR reaches only 24 dB of stopband, so a
-  neighbour 20 dB stronger at the closest legal spacing leaves about −11.5 dB
-  of interference (doc/test_conditions.rst). The Doppler and adjacent-channel
-  review cases check the weak channel against the model only, not against
-  the transmitted bits.
+- The Doppler review cases check their bursts against the model only, not
+  against the transmitted bits.
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
   reading the RTL, not on the checker (see Layout).
