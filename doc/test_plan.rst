@@ -236,7 +236,8 @@ expected in 496 bits. The bound is loose, because the detector's
 pseudo-matched filter removes much of what the FIR passes. The 64-tap set
 that 2,400 sym/s had before (13.8 dB of rejection by the definition of the
 specification) gave no error in 20,160 bits at 12 dB in the bit-exact model,
-so the short case would not catch it. ``make target-adjacent`` does, with a
+so the short case would not catch it. The long figure does: run by hand
+through ``dv/top/targets.py adjacent`` with bank 0 holding that set, it gave a
 BER ratio of 25 over 40,320 bits at 8.25 dB.
 
 ``make target-adjacent`` gives the long figure outside CI. It runs the
