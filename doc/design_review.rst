@@ -203,9 +203,9 @@ same way before its RTL was written.
        accumulator wraps to −32,768 where the model gives +32,767.
      - minor
      - 42-bit accumulator, stated in the specification (FIR decimator).
-     - model self-check ``test_v4_full_taps_do_not_wrap``; in the design by
-       the channelizer testbench with extreme coefficients and a full-scale
-       input
+     - model self-check ``test_v4_full_taps_do_not_wrap``; ``chan`` case
+       ``full_scale`` (every tap at +131,071, full-scale input, NCO held at
+       1/8 turn, a peak sum of 6.4e11)
 
 Review of the RTL
 -----------------
