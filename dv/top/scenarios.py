@@ -14,9 +14,9 @@ from rdm_model import tx  # noqa: E402
 from rdm_model.channel import DeepFade, Fading  # noqa: E402
 from rdm_model.fixed import channel_rx, shadow  # noqa: E402
 from rdm_model.fixed.frm import CAUSE_NAMES, LOST, NO_POSTAMBLE, NORMAL, TRUNCATED  # noqa: E402
-from rdm_model.fixed.vectors import (BANK_TAPS, BUILDS, CHANNEL_BASE, COEF_BASE,  # noqa: E402
-                                     COMMAND, COMMIT_BIT, Scenario, coef_address,
-                                     coefficient_banks, write_top)
+from rdm_model.fixed.vectors import (BANK_TAPS, BUILDS, CHANNEL_BASE, COMMAND,  # noqa: E402
+                                     COMMIT_BIT, Scenario, coef_address, coefficient_banks,
+                                     write_top)
 
 POOL_PAGES = {"large": 512, "small": 128}
 BAND_EDGE = 307200.0

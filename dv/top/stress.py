@@ -24,8 +24,8 @@ from rdm_model.fixed.channel_rx import IDLE, WAIT_INJECT, TimingDependent  # noq
 from rdm_model.fixed.frm import LOST, NO_POSTAMBLE  # noqa: E402
 from rdm_model.fixed.timeline import UNKNOWN, Timeline  # noqa: E402
 from rdm_model.fixed.vectors import (BANK_TAPS, BUILDS, CHANNEL_BASE, COEF_BANKS,  # noqa: E402
-                                     COEF_BASE, COMMAND, COMMIT_BIT, FLUSH_BIT, ID_VALUE,
-                                     Scenario, coef_address, lowpass_taps, write_lines)
+                                     COMMAND, COMMIT_BIT, FLUSH_BIT, ID_VALUE, Scenario,
+                                     coef_address, lowpass_taps, write_lines)
 from scenarios import BANKS, ScenarioError, sps, variant  # noqa: E402
 
 # A burst's status word must leave within BOUND_CYCLES of the input sample that closed it,
