@@ -82,7 +82,8 @@ Features and tests
    * - receiver targets
      - ``target_*_short`` in CI, ``make targets`` outside it
      - BER, fixed against float, detection, false alarms and fade recovery
-       under doc/test_conditions.rst
+       under doc/test_conditions.rst, and the adjacent-channel BER on the
+       bit-exact model's receiver (``target-adjacent``)
    * - apply handshake and sweep, unbounded proofs at four channels
      - ``make formal``
      - the properties of formal/README.rst, each also concurrent SVA in the
