@@ -117,6 +117,8 @@ full_small           both    test      16 units on 8 channels restarted together
                                        one channel 20 dB down, stalls without drops
 shapes_long          both    top-long  16 x 16 at every rate, 32-symbol patterns        R2
 full_large           large   top-long  48 channels at 4,800 sym/s restarted together    R3 R8
+aligned_2400_large   large   top-long  48 channels at 2,400 sym/s restarted together,   R3
+                                       every 256-tap output in one sweep
 mixed_large          large   top-long  40 channels of mixed rates, stalls               R3 R8 S5
 isolation_large_*    large   top-long  the isolation runs, 4 watched of 26 channels     R6
 ===================  ======  ========  ===============================================  ============

@@ -267,6 +267,12 @@ def full_large(rng):
     return many_channels(rng, [4800] * 48, [-33.0] * 48, 2, lambda rate: (8, 8, 1), 12000)
 
 
+def aligned_2400_large(rng):
+    """Forty-eight channels at 2,400 sym/s restarted on one sample, so every channel's
+    256-tap output falls in the same sweep."""
+    return many_channels(rng, [2400] * 48, [-33.0] * 48, 1, lambda rate: (4, 4, 1), 12000)
+
+
 def mixed_large(rng):
     """Sixteen channels at 9,600, eight at 4,800 and sixteen at 2,400 sym/s."""
     rates = [9600] * 16 + [4800] * 8 + [2400] * 16
@@ -582,6 +588,7 @@ CASES = {
     "full_small": Case(full_small, ("large", "small"), "ci", LIVE_STALLS),
     "shapes_long": Case(shapes_long, ("large", "small"), "long"),
     "full_large": Case(full_large, ("large",), "long"),
+    "aligned_2400_large": Case(aligned_2400_large, ("large",), "long"),
     "mixed_large": Case(mixed_large, ("large",), "long", LIVE_STALLS),
     "isolation_large": Case(isolation_large, ("large",), "long"),
 }

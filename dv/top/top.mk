@@ -12,7 +12,8 @@ SCN_CI         := single_9600 single_4800 single_2400 live_change flush_end \
                   isolation_quiet isolation_busy full_small
 SCN_CI_large   := $(SCN_CI)
 SCN_CI_small   := $(SCN_CI)
-SCN_LONG_large := shapes_long full_large mixed_large isolation_large_quiet isolation_large_busy
+SCN_LONG_large := shapes_long full_large aligned_2400_large mixed_large isolation_large_quiet \
+                  isolation_large_busy
 SCN_LONG_small := shapes_long
 SCN_PAIRS_CI   := isolation
 SCN_PAIRS_LONG := isolation_large
