@@ -82,7 +82,8 @@ Features and tests
    * - receiver targets
      - ``target_*_short`` in CI, ``make targets`` outside it
      - BER, fixed against float, detection, false alarms and fade recovery
-       under doc/test_conditions.rst
+       under doc/test_conditions.rst, and the adjacent-channel BER on the
+       bit-exact model's receiver (``target-adjacent``)
    * - apply handshake and sweep, unbounded proofs at four channels
      - ``make formal``
      - the properties of formal/README.rst, each also concurrent SVA in the
@@ -116,6 +117,8 @@ full_small           both    test      16 units on 8 channels restarted together
                                        one channel 20 dB down, stalls without drops
 shapes_long          both    top-long  16 x 16 at every rate, 32-symbol patterns        R2
 full_large           large   top-long  48 channels at 4,800 sym/s restarted together    R3 R8
+aligned_2400_large   large   top-long  48 channels at 2,400 sym/s restarted together,   R3
+                                       every 256-tap output in one sweep
 mixed_large          large   top-long  40 channels of mixed rates, stalls               R3 R8 S5
 isolation_large_*    large   top-long  the isolation runs, 4 watched of 26 channels     R6
 ===================  ======  ========  ===============================================  ============
@@ -232,8 +235,13 @@ a worst case because the neighbour's power sits mostly far from the edge of
 its band. The two neighbours then add −17 dB of interference to the noise of
 Es/N0 = 15 dB, which leaves 9.9 dB of Eb/(N0 + I0). The weak channel alone
 reaches a BER of 1e-3 near 8.3 dB, and at 9.9 dB fewer than 0.1 errors are
-expected in 496 bits. With the 64-tap sets that the channelizer had before, the
-same count gives 4.6 dB and tens of errors.
+expected in 496 bits. The bound is loose, because the detector's
+pseudo-matched filter removes much of what the FIR passes. The 64-tap set
+that 2,400 sym/s had before (13.8 dB of rejection by the definition of the
+specification) gave no error in 20,160 bits at 12 dB in the bit-exact model,
+so the short case would not catch it. The long figure does: run by hand
+through ``dv/top/targets.py adjacent`` with bank 0 holding that set, it gave a
+BER ratio of 25 over 40,320 bits at 8.25 dB.
 
 ``make target-adjacent`` gives the long figure outside CI. It runs the
 bit-exact model's receiver, not the design, on 100,000 bits at each rate, once

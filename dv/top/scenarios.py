@@ -14,9 +14,9 @@ from rdm_model import tx  # noqa: E402
 from rdm_model.channel import DeepFade, Fading  # noqa: E402
 from rdm_model.fixed import channel_rx, shadow  # noqa: E402
 from rdm_model.fixed.frm import CAUSE_NAMES, LOST, NO_POSTAMBLE, NORMAL, TRUNCATED  # noqa: E402
-from rdm_model.fixed.vectors import (BANK_TAPS, BUILDS, CHANNEL_BASE, COEF_BASE,  # noqa: E402
-                                     COMMAND, COMMIT_BIT, Scenario, coef_address,
-                                     coefficient_banks, write_top)
+from rdm_model.fixed.vectors import (BANK_TAPS, BUILDS, CHANNEL_BASE, COMMAND,  # noqa: E402
+                                     COMMIT_BIT, Scenario, coef_address, coefficient_banks,
+                                     write_top)
 
 POOL_PAGES = {"large": 512, "small": 128}
 BAND_EDGE = 307200.0
@@ -265,6 +265,12 @@ def full_small(rng):
 def full_large(rng):
     """Forty-eight channels at 4,800 sym/s, the whole rate budget of the large build."""
     return many_channels(rng, [4800] * 48, [-33.0] * 48, 2, lambda rate: (8, 8, 1), 12000)
+
+
+def aligned_2400_large(rng):
+    """Forty-eight channels at 2,400 sym/s restarted on one sample, so every channel's
+    256-tap output falls in the same sweep."""
+    return many_channels(rng, [2400] * 48, [-33.0] * 48, 1, lambda rate: (4, 4, 1), 12000)
 
 
 def mixed_large(rng):
@@ -582,6 +588,7 @@ CASES = {
     "full_small": Case(full_small, ("large", "small"), "ci", LIVE_STALLS),
     "shapes_long": Case(shapes_long, ("large", "small"), "long"),
     "full_large": Case(full_large, ("large",), "long"),
+    "aligned_2400_large": Case(aligned_2400_large, ("large",), "long"),
     "mixed_large": Case(mixed_large, ("large",), "long", LIVE_STALLS),
     "isolation_large": Case(isolation_large, ("large",), "long"),
 }
