@@ -51,6 +51,31 @@ def test_flush_truncates_and_keeps_finished_blocks():
     assert np.array_equal(payload_bits(words), made[0].bits[:2 * 2 * 62])
 
 
+def test_half_survives_flush_and_disable(monkeypatch):
+    halves = []
+
+    class Recording(channel_rx.Framer):
+        def __init__(self, fields, half=0):
+            halves.append(half)
+            super().__init__(fields, half)
+
+    monkeypatch.setattr(channel_rx, "Framer", Recording)
+    rng = np.random.default_rng(22)
+    cs = channel_set(rng, 9600, 0.0)
+    iq, made = bursts(rng, cs, [1000], blocks=4)
+    flush = 1000 + (32 + 16 + 64 + 10) * 64 + 600
+    off = dict(shadow.from_channel_set(cs), ENABLE=0)
+    result = channel_rx.run(iq, [(0, "COMMIT", shadow.from_channel_set(cs)),
+                                 (flush, "FLUSH", shadow.from_channel_set(cs)),
+                                 (flush + 5000, "FLUSH", off),
+                                 (flush + 10000, "COMMIT", shadow.from_channel_set(cs))], BANKS)
+    assert result.restarts == [1, flush + 1, flush + 5001, flush + 10001]
+    assert result.causes[0] == TRUNCATED
+    assert np.array_equal(payload_bits(result.bursts[0]), made[0].bits[:2 * 62])
+    # one block was finished before the flush, so every restart fills half 1 first
+    assert halves == [0, 1, 1]
+
+
 def test_disabled_channel_injects_at_the_command():
     rng = np.random.default_rng(23)
     cs = channel_set(rng, 4800, 10000.0)

@@ -127,6 +127,17 @@ def test_apply_truncates_an_open_burst():
     assert frm.Framer(FIELDS).apply(5000) == []
 
 
+def test_flush_after_a_block_restarts_in_the_other_half():
+    feed = Feed().send(pattern(SYNC)).send(payload(16))
+    assert feed.jobs[-1][1][0][:2] == ("BLOCK", 0)
+    assert feed.framer.apply(5000) == [("CLOSE", frm.TRUNCATED, 5000)]
+    restarted = Feed()
+    restarted.framer = frm.Framer(FIELDS, feed.framer.half)
+    restarted.send(pattern(SYNC)).send(payload(32)).send(pattern(POST))
+    blocks = [job[1] for _, jobs in restarted.jobs for job in jobs if job[0] == "BLOCK"]
+    assert blocks == [1, 0]
+
+
 def test_no_detection_before_sync_length():
     # the tail of the sync word alone would match the zero history of a restart
     feed = Feed().send(pattern(SYNC[-6:]))

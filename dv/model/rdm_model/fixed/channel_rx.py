@@ -50,7 +50,7 @@ class Result:
 class Segment:
     """The chain of one channel under one enabled set, from its restart."""
 
-    def __init__(self, samples, fields, phase, restart, banks, sink, trace):
+    def __init__(self, samples, fields, phase, restart, banks, sink, trace, half):
         self.samples = samples
         self.fields = fields
         self.phase = phase
@@ -58,7 +58,7 @@ class Segment:
         self.chan = Channelizer(fields["FREQ"], phase, banks[fields["BANK"]],
                                 shadow.FIR_DECIM[fields["RATE"]], restart)
         self.radiometer = Radiometer(fields["DET_THR"], fields["FADE_THR"])
-        self.framer = Framer(fields)
+        self.framer = Framer(fields, half)
         self.timing = Timing(fields, self.framer.burst_states.__getitem__)
         self.detector = Detector()
         self.sink = sink
@@ -122,7 +122,7 @@ def run(samples, commands, banks, channel=0, trace=False, retire_margin=RETIRE_M
     packer = Packer(channel)
     open_stamp = [None]
     handshake = {"state": IDLE, "segment": None, "active": dict(shadow.DISABLED),
-           "inject": None, "pending": None}
+           "inject": None, "pending": None, "half": 0}
 
     def sink(jobs):
         for job in jobs:
@@ -143,12 +143,13 @@ def run(samples, commands, banks, channel=0, trace=False, retire_margin=RETIRE_M
             segment.advance(n_i)
             jobs = segment.framer.apply(n_i)
             result.onset_stamps += segment.framer.fade_onsets
+            handshake["half"] = segment.framer.half
             phase = segment.phase_at(n_i + 1)
         sink(jobs + [("APPLY", int(flush), n_i)])
         handshake["segment"] = None
         if fields["ENABLE"]:
             handshake["segment"] = Segment(samples, fields, phase, n_i + 1, banks, sink,
-                                     result.symbols if trace else None)
+                                     result.symbols if trace else None, handshake["half"])
         handshake["active"] = fields
         handshake["state"] = IN_FLIGHT
         handshake["inject"] = n_i

@@ -24,10 +24,11 @@ class Framer:
 
     step() returns the jobs a symbol sends to the decoder:
     ("OPEN", stamp), ("BLOCK", half, R, C, cells, stamp) with cells (I, Q, fade)
-    in row order, and ("CLOSE", cause, stamp).
+    in row order, and ("CLOSE", cause, stamp). `half` is the deinterleaver half
+    that the channel fills next, which only a reset returns to 0.
     """
 
-    def __init__(self, fields):
+    def __init__(self, fields, half=0):
         self.rows = fields["ROWS"]
         self.cols = fields["COLS"]
         self.max_blocks = fields["MAX_BLOCKS"]
@@ -39,7 +40,7 @@ class Framer:
         self.fade_limit = fields["FADE_LIMIT"]
         self.history = [(0, 0)] * HISTORY
         self.state = SEARCH
-        self.half = 0
+        self.half = half
         self.index = 0
         self.blocks = 0
         self.fade_run = 0
