@@ -56,6 +56,7 @@ module rdm_frm_tail
 
   mark_e                      mark_state;
   item_hdr_t                  mark_hdr;
+  logic                       mark_half;
 
   // SYMBOL STEP
   // The history position and the live flag are spent before the tail.
@@ -199,14 +200,23 @@ module rdm_frm_tail
     end
   end
 
+  // The half survives the marker, so a flushed channel refills the half that holds no queued job. A
+  // channel that no marker has made live reads a cleared state, which puts it in half 0 after reset.
   always_ff @(posedge clk) begin
     if (mark_start) begin
-      mark_hdr <= item.hdr;
+      mark_hdr  <= item.hdr;
+      mark_half <= state.half;
     end
   end
 
   // CONTEXT WRITES
-  logic mark_write;
+  logic   mark_write;
+  state_t restart_state;
+
+  always_comb begin
+    restart_state      = '0;
+    restart_state.half = mark_half;
+  end
 
   assign mark_write  = mark_state == MARK_LOAD && load_done;
   assign marker_done = mark_write;
@@ -214,7 +224,7 @@ module rdm_frm_tail
   assign cfg_wdata   = load_cfg;
   assign state_we    = symbol || mark_write;
   assign state_ch    = mark_write ? mark_hdr.ch[CH_IDX_W-1:0] : item.hdr.ch[CH_IDX_W-1:0];
-  assign state_wdata = mark_write ? '0 : next;
+  assign state_wdata = mark_write ? restart_state : next;
 
   // JOBS
   always_comb begin

@@ -742,6 +742,63 @@ module tb_frm;
     end
   endtask
 
+  // Block shape with a postamble and window that still fit, and patterns to match
+  function automatic void set_shape(frm_set set, int rows, int cols);
+    set.rows = rows;
+    set.cols = cols;
+    if (set.post_len + set.post_win > rows * cols) begin
+      set.post_len = 8;
+      set.post_win = rng.range(0, 4);
+    end
+    clear_patterns(set);
+  endfunction
+
+  // A flush right behind a completed block whose job the decoder has not taken. The restarted channel
+  // must fill the other half first, so the decoder is held until its first block is pushed.
+  task automatic phase_flush_half(int ch, int queued_half, int flushed_rows, int flushed_cols,
+                                  int restarted_rows, int restarted_cols);
+    frm_set flushed = random_set();
+    frm_set restarted = random_set();
+    int     saved_ready = ready_percent;
+    int     blocks = 0;
+    int     waited = 0;
+    flushed.max_blocks = 2;
+    set_shape(flushed, flushed_rows, flushed_cols);
+    set_shape(restarted, restarted_rows, restarted_cols);
+
+    // the new set, and one block to steer the pointer into the half under test
+    add_control(ch, ACT_FLUSH, flushed);
+    if (refs[ch].half != queued_half) begin
+      add_burst(ch, flushed, flushed.rows * flushed.cols, 1'b1, 3);
+    end
+    add_noise(ch, rng.range(1, 10));
+    wait_drained("flush half, set up");
+
+    // A flush is accepted only after the previous marker has left, so the decoder is held from here.
+    mark_causes();
+    ready_percent = 0;
+    add_burst(ch, flushed, flushed.rows * flushed.cols, 1'b0, 3);
+    add_control(ch, ACT_FLUSH, restarted);
+    add_burst(ch, restarted, restarted.rows * restarted.cols + rng.range(0, restarted.post_win), 1'b1, 3);
+    add_noise(ch, 20);
+    intended[ch][CAUSE_TRUNCATED]++;
+    intended[ch][CAUSE_NORMAL]++;
+
+    // both blocks pushed while the first is still queued
+    while (blocks < 2 && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+      blocks = 0;
+      foreach (refs[ch].jobs[n]) if (refs[ch].jobs[n].kind == EXP_BLOCK) blocks++;
+    end
+    checks++;
+    if (blocks < 2) fail($sformatf("flush half: channel %0d pushed %0d blocks with the decoder held", ch, blocks));
+    repeat (100) @(posedge clk);
+    ready_percent = saved_ready;
+    wait_drained($sformatf("flush half %0d on channel %0d", queued_half, ch));
+    check_causes("flush half");
+  endtask
+
   // Sync words that start at the restart, so the window reaches back before it
   task automatic phase_restart(int rounds);
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -926,6 +983,11 @@ module tb_frm;
     phase_markers();
     wait_drained("markers");
     check_causes("markers");
+
+    phase_flush_half(0, 0, 8, 8, 4, 4);
+    phase_flush_half(0, 1, 16, 16, 2, 8);
+    phase_flush_half(NUM_CH - 1, 1, 4, 4, 16, 16);
+    phase_flush_half(NUM_CH - 1, 0, 16, 1, 16, 1);
 
     phase_restart(25);
     wait_drained("restart windows");

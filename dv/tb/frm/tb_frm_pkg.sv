@@ -146,7 +146,8 @@ package tb_frm_pkg;
     int       opens;
 
     function new(frm_set start);
-      cfg = start.copy();
+      cfg  = start.copy();
+      half = 0;
       restart();
     endfunction
 
@@ -161,7 +162,6 @@ package tb_frm_pkg;
       payload  = 0;
       parked   = 0;
       armed    = 0;
-      half     = 0;
       blocks   = 0;
       index    = 0;
       fade_run = 0;
