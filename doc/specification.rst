@@ -485,19 +485,30 @@ Markers
 
 On an APPLY marker the framer sends CLOSE(TRUNCATED) if the channel is in
 PAYLOAD, passes the marker to the decoder, loads its fields of the new set,
-clears the channel's history and state (SEARCH, half 0, unparked, unarmed),
+clears the channel's history and state (SEARCH, unparked, unarmed),
 restarts its consumed count at 0 and toggles the epoch. The deinterleaver
-half returns to 0 only on a marker, never at OPEN or CLOSE. The previous
-symbol's ``present`` is low after a restart.
+half is kept. It changes only when a block completes, and only reset returns
+it to 0, never a marker, OPEN or CLOSE. The previous symbol's ``present`` is
+low after a restart.
 
 Deinterleaver
 ~~~~~~~~~~~~~
 
 The deinterleaver holds two halves of 256 words per channel. A word holds the
 fade tag in bit 15, the 7-bit I rail in bits 14 to 8, the Q rail in bits 7 to
-1, and zero in bit 0. The decoder finishes a BLOCK job before the
-framer can fill the same half again, because decoding a block takes less than
-the time of the smallest block (16 symbols at 9,600 sym/s).
+1, and zero in bit 0. The decoder finishes reading a BLOCK job's half before
+the framer can write it again, because decoding a block takes less than the
+time of the smallest block (16 symbols at 9,600 sym/s).
+
+Because the half survives the marker, a channel restarted by a flush first
+fills the half that holds no queued job. It reaches the half of the last
+BLOCK before the flush only after its sync word and one block, at least
+8 + 16 = 24 symbols after the restart. The decoder must finish reading that
+block within this time. It waits behind at most one block per channel, and a
+block costs at most 600 cycles, so with N channels in the sweep it is read
+within 600·N cycles. At 9,600 sym/s a symbol lasts 64·S cycles, and
+S >= S_min >= N + 16, so the 24 symbols last at least 1,536·(N + 16) cycles
+(98,304 against 28,800 with N = 48, and 36,864 against 4,800 with N = 8).
 
 TCM Viterbi decoder (DEC)
 -------------------------
@@ -675,7 +686,8 @@ Reset marks every channel disabled and idle, empties every queue, and clears
 status, counters and the sample counter. While reset is asserted PREADY is
 low, s_axis samples are ignored, and ``m_axis_tvalid`` and ``irq`` are low.
 No behaviour relies on RAM contents after reset. A channel's contexts are
-cleared by the APPLY marker that enables it.
+cleared by the APPLY marker that enables it, except its deinterleaver half,
+which is 0 from reset until the channel's first block completes.
 
 Fixed-point bound
 -----------------

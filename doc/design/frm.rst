@@ -60,9 +60,13 @@ An APPLY marker closes the input behind it. Its shadow reads (SH_SHAPE to
 SH_POST_HI, seven words) start at acceptance, while the marker travels the
 pipeline. At the tail it sends CLOSE(TRUNCATED) if the channel is in PAYLOAD,
 then the marker, and once the seven words are in it writes the fields and a
-cleared state. In the same cycle it clears the consumed count and the burst
-history, toggles the epoch and opens the input. With the shadow port free a
-marker holds the input for about 15 cycles.
+cleared state that keeps the deinterleaver half. In the same cycle it clears
+the consumed count and the burst history, toggles the epoch and opens the
+input. With the shadow port free a marker holds the input for about 15 cycles.
+
+The tail copies the half from the state that the marker read. The state RAM
+is not reset, so a channel that no marker has made live since reset reads a
+zero state, and its first marker starts it in half 0 whatever the RAM holds.
 
 Context stores
 --------------
@@ -123,8 +127,6 @@ unit.
 * Jobs carry the stamp of the symbol that made them. CLOSE(TRUNCATED) and the
   APPLY marker carry the marker's stamp. The APPLY item has job field
   JOB_OPEN, which the decoder ignores.
-* The deinterleaver half carries over from one burst to the next. Only a
-  marker sets it back to 0.
 * A fade onset is a PAYLOAD symbol with ``present`` low whose fade run was 0,
   so the first payload symbol counts when it is low.
 * THR values from 17 to 31 and rails of −64 are computed exactly, although
@@ -155,6 +157,10 @@ and ready. The phases are:
   with the smallest legal block (6 × 6 with a 32-symbol postamble and W = 4)
   on channel 0 and 16 × 16 blocks on channel 1, each checked against the end
   cause the burst was built for;
+* a flush right behind a completed block, with the decoder held until the
+  restarted channel has pushed its first block, which must go to the other
+  half (both halves, on the first and last channel, with the smallest and
+  the largest blocks before and after the flush);
 * flushes in and out of bursts, commits that arm in the prefix or on the last
   sync symbol (the channel must not park while ``present`` is high), and a
   flush that replaces a commit, with the request dropped at once or held;
