@@ -179,9 +179,9 @@ Results
 ==================================================  ==========  ==========================
 run                                                 seeds       result
 ==================================================  ==========  ==========================
-Verilator, random initial state, 8 channels         1, 2, 3     pass, about 95,000 checks
-simulator, random start state, 8 channels           1 to 12     pass
-simulator, random start state, 48 channels          21, 22      pass, about 520,000 checks
+Verilator, random initial state, 8 channels         1, 2, 3     pass, about 105,000 checks
+simulator, random start state, 8 channels           1 to 12     pass, 91,000 to 114,000 checks
+simulator, random start state, 48 channels          21, 22      pass, about 505,000 checks
 model vectors (24 bursts, 65 jobs)                  every run   all jobs and blocks match
 ==================================================  ==========  ==========================
 
@@ -194,7 +194,10 @@ MAX_BLOCKS end, the top threshold bit, the history pointer, the half toggle,
 the epoch toggle and CLOSE(TRUNCATED). The history fill, the commit hold, the
 queue reserve, the one-block rule and the top threshold bit first survived,
 and the restart, flush, stalled decoder, early postamble and THR = 16 cases
-were added for them.
+were added for them. The flush case behind a queued block fails on seeds 1
+to 3 against a framer that returns the half to 0 at every marker: the
+restarted channel writes the queued half (``a_half_taken``), its BLOCK names
+the wrong half and the decoder reads a corrupted block.
 
 Line coverage of the unit's RTL over seeds 1 to 3 is 100%. Synthesis of the
 large build alone at the slow corner, with the project's port constraints,
