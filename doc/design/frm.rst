@@ -199,7 +199,9 @@ to 3 against a framer that returns the half to 0 at every marker: the
 restarted channel writes the queued half (``a_half_taken``), its BLOCK names
 the wrong half and the decoder reads a corrupted block.
 
-Line coverage of the unit's RTL over seeds 1 to 3 is 100%. Synthesis of the
-large build alone at the slow corner, with the project's port constraints,
-meets 16.276 ns with 1.4 ns to spare (25,100 cells, 5,730 of them flops).
-The tightest path inside is the tail's state write, with 3.2 ns to spare.
+Line coverage of the unit's RTL over seeds 1 to 3 is 100% (the unit part of
+``make coverage``). Synthesis of the large build alone, by the project's
+synthesis script with the project's SDC at the slow corner, meets 16.28 ns
+with 2.84 ns to spare by the layout estimate (25,263 cells, 5,760 of them
+flops). The latest path runs from the correlator's result register into the
+job queue.
