@@ -60,9 +60,13 @@ An APPLY marker closes the input behind it. Its shadow reads (SH_SHAPE to
 SH_POST_HI, seven words) start at acceptance, while the marker travels the
 pipeline. At the tail it sends CLOSE(TRUNCATED) if the channel is in PAYLOAD,
 then the marker, and once the seven words are in it writes the fields and a
-cleared state. In the same cycle it clears the consumed count and the burst
-history, toggles the epoch and opens the input. With the shadow port free a
-marker holds the input for about 15 cycles.
+cleared state that keeps the deinterleaver half. In the same cycle it clears
+the consumed count and the burst history, toggles the epoch and opens the
+input. With the shadow port free a marker holds the input for about 15 cycles.
+
+The tail copies the half from the state that the marker read. The state RAM
+is not reset, so a channel that no marker has made live since reset reads a
+zero state, and its first marker starts it in half 0 whatever the RAM holds.
 
 Context stores
 --------------
@@ -123,8 +127,6 @@ unit.
 * Jobs carry the stamp of the symbol that made them. CLOSE(TRUNCATED) and the
   APPLY marker carry the marker's stamp. The APPLY item has job field
   JOB_OPEN, which the decoder ignores.
-* The deinterleaver half carries over from one burst to the next. Only a
-  marker sets it back to 0.
 * A fade onset is a PAYLOAD symbol with ``present`` low whose fade run was 0,
   so the first payload symbol counts when it is low.
 * THR values from 17 to 31 and rails of −64 are computed exactly, although
@@ -155,6 +157,10 @@ and ready. The phases are:
   with the smallest legal block (6 × 6 with a 32-symbol postamble and W = 4)
   on channel 0 and 16 × 16 blocks on channel 1, each checked against the end
   cause the burst was built for;
+* a flush right behind a completed block, with the decoder held until the
+  restarted channel has pushed its first block, which must go to the other
+  half (both halves, on the first and last channel, with the smallest and
+  the largest blocks before and after the flush);
 * flushes in and out of bursts, commits that arm in the prefix or on the last
   sync symbol (the channel must not park while ``present`` is high), and a
   flush that replaces a commit, with the request dropped at once or held;
@@ -173,9 +179,9 @@ Results
 ==================================================  ==========  ==========================
 run                                                 seeds       result
 ==================================================  ==========  ==========================
-Verilator, random initial state, 8 channels         1, 2, 3     pass, about 95,000 checks
-simulator, random start state, 8 channels           1 to 12     pass
-simulator, random start state, 48 channels          21, 22      pass, about 520,000 checks
+Verilator, random initial state, 8 channels         1, 2, 3     pass, about 105,000 checks
+simulator, random start state, 8 channels           1 to 12     pass, 91,000 to 114,000 checks
+simulator, random start state, 48 channels          21, 22      pass, about 505,000 checks
 model vectors (24 bursts, 65 jobs)                  every run   all jobs and blocks match
 ==================================================  ==========  ==========================
 
@@ -188,9 +194,14 @@ MAX_BLOCKS end, the top threshold bit, the history pointer, the half toggle,
 the epoch toggle and CLOSE(TRUNCATED). The history fill, the commit hold, the
 queue reserve, the one-block rule and the top threshold bit first survived,
 and the restart, flush, stalled decoder, early postamble and THR = 16 cases
-were added for them.
+were added for them. The flush case behind a queued block fails on seeds 1
+to 3 against a framer that returns the half to 0 at every marker: the
+restarted channel writes the queued half (``a_half_taken``), its BLOCK names
+the wrong half and the decoder reads a corrupted block.
 
-Line coverage of the unit's RTL over seeds 1 to 3 is 100%. Synthesis of the
-large build alone at the slow corner, with the project's port constraints,
-meets 16.276 ns with 1.4 ns to spare (25,100 cells, 5,730 of them flops).
-The tightest path inside is the tail's state write, with 3.2 ns to spare.
+Line coverage of the unit's RTL over seeds 1 to 3 is 100% (the unit part of
+``make coverage``). Synthesis of the large build alone, by the project's
+synthesis script with the project's SDC at the slow corner, meets 16.28 ns
+with 2.84 ns to spare by the layout estimate (25,263 cells, 5,760 of them
+flops). The latest path runs from the correlator's result register into the
+job queue.
