@@ -227,3 +227,75 @@ a failing case, and each case below failed on the RTL before its fix.
      - None in the RTL. AXI4-Stream lets a sink ignore them while TVALID is
        low, and the interface document now says so.
      - gate-level reset test (``make gate``) checks the control outputs only
+
+Review of the receiver changes
+------------------------------
+
+After release 1.0 the plan's two receiver changes, the FIR of 32·D taps and a
+second pass of the decoder, were reviewed against the requirements, the plan
+and the specification. The second pass is not built, because the
+floating-point receiver showed that it loses (test conditions, Decoder second
+pass). The queue findings V1 and V5 hold for the one-pass decoder as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - V1
+     - The framer returned its deinterleaver half to 0 at every marker. A
+       9,600 sym/s channel completes a block in half 0 in the same sweep as
+       47 channels at 2,400 sym/s with R·C = 256 and is flushed at once. The
+       restarted channel writes a new burst's payload into half 0 about 10
+       symbols later, which can be before the decoder has taken the queued
+       block, so the TRUNCATED burst carries wrong bits without a flag.
+     - serious
+     - The half pointer toggles at every full block and is cleared only by
+       reset (specification, Burst framer). After a flush the decoder then
+       has the sync word and one smallest block, at least 24 symbols.
+     - ``queue_flush_large`` (``make top-queue-long``) and
+       ``queue_flush_small`` (``make test``): the aligned completion at
+       S_min, a flush one sample after it and an 8-symbol sync word at the
+       restart, bit-exact against the model and the TRUNCATED block against
+       the transmitted bits; ``a_half_taken`` and ``a_half_readable`` in the
+       framer's checker
+   * - V2
+     - The first re-detection summed z over i−2, i−1, i+1 and i+2 against a
+       reference at i−1, so half of u_i came from pass 1's decision at i.
+       Noise-free, with m = 2 sent and 3 decided, u_i lands at 120.4°, past
+       the 112.5° boundary, and pass 2 repeats the error.
+     - serious
+     - u_i = e^(jπm_i/4)·F_i·conj(P_i), with F_i over i to i+L and P_i over
+       i−1−L to i−1, which does not depend on m_i. Measured in the
+       floating-point receiver before any RTL.
+     - Model self-check ``test_second_pass.py`` (``make test``): a wrong
+       pass-1 decision planted in a noise-free block leaves u_i at the sent
+       angle for L = 1 to 3, and the old estimate gives 120.4°
+   * - V3
+     - y′ normalized by half of d's shift has a nominal magnitude of 4 to 6
+       counts, so its rounding adds 12% to 23% to the noise at
+       Es/N0 = 14 dB, more than the 0.3 dB fixed-point bound.
+     - serious
+     - y′ at a nominal magnitude of 32 to 48 and u at a fixed scale into the
+       range of d, with the limiter acting only on outliers.
+     - None. The second pass and y′ are not built, so there is nothing to
+       test.
+   * - V5
+     - At S_min = 64 a 16-symbol block of a 9,600 sym/s channel queued
+       behind 47 blocks of 256 symbols waits about 60,000 cycles, against
+       about 65,500 cycles before the framer refills its half. With ACS at 4
+       cycles a step it would wait 132,000.
+     - serious
+     - ACS and traceback at one step a cycle, and S_min also covers the
+       decoder's worst-case queue (specification, Input overrun and
+       Deinterleaver).
+     - ``queue_block_large`` (``make top-queue-long``) and
+       ``queue_block_small`` (``make test``): every channel's block completes
+       in one sweep at S_min, the 9,600 sym/s block last and its next blocks
+       back to back, bit-exact against the model and the transmitted bits;
+       ``a_job_no_overflow`` in the decoder's checker, ``a_no_overflow``,
+       ``a_half_taken`` and ``a_half_readable`` in the framer's

@@ -203,6 +203,40 @@ review_adjacent_*        neighbours 20 dB stronger at 2.5 times the rate        
 review_doppler_*         ±Rs/8 at every rate                                        corners
 =======================  =========================================================  ==========
 
+Decoder queue cases
+-------------------
+
+The cases in dv/top/queue.py give the decoder's job queue its worst case at
+exactly S_min, computed from the specification's formula for the case's
+channels and rate units. Every channel is committed on sample 0, so all
+restart together, and each burst is moved by whole samples until the model
+completes every channel's first block on one stamp, which puts the blocks in
+one sweep. The 9,600 sym/s channel has the highest number, so its 16-symbol
+block is queued last. Each case holds the mix of one build and runs only in
+that build. The harness compares every burst with the model, and the blocks
+are then checked against the transmitted bits.
+
+==================  ======  ==============  ==============================================  ====
+case                build   target          checks                                          rows
+==================  ======  ==============  ==============================================  ====
+queue_block_large   large   top-queue-long  47 channels at 2,400 sym/s with 16 x 16 blocks   V5
+                                            and one at 9,600 sym/s with 4 x 4 blocks at
+                                            S_min = 64; four 4 x 4 blocks back to back, so
+                                            the third refills the half of the queued one
+queue_block_small   small   test            the same with 7 and 1 channels at S_min = 69     V5
+queue_flush_large   large   top-queue-long  the aligned completion, then a FLUSH of the      V1
+                                            9,600 sym/s channel one sample after its block
+                                            end, retuning it to a free frequency where a
+                                            burst with an 8-symbol sync word starts at the
+                                            restart; the TRUNCATED burst carries the first
+                                            block's bits and the new burst decodes
+queue_flush_small   small   test            the same with 7 and 1 channels at S_min = 69     V1
+==================  ======  ==============  ==============================================  ====
+
+A sync word cannot be found before L_sync symbols have been consumed since the
+restart, so a sync word that starts at the restart is the earliest that the
+format allows.
+
 Cover points
 ------------
 
