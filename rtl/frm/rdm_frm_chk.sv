@@ -202,6 +202,71 @@ module rdm_frm_chk
   assert property (@(posedge clk) disable iff (!rst_n || !armed) dil_re |-> 32'(dil_rd_ch) < NUM_CH)
   else $error("rdm_frm: deinterleaver read for channel %0d", dil_rd_ch);
 
+  // HALF MARGIN
+  // Measured, not asserted: the longest time from a BLOCK push to the first read of its half, and
+  // the least time from the last read of a half to the first write that refills it. The second
+  // is the margin that the two assertions above guard, and the run prints both at its end.
+  longint unsigned                cycle;
+  longint unsigned                pushed_at     [NUM_CH][2];
+  longint unsigned                read_at       [NUM_CH][2];
+  logic            [         1:0] read_seen     [NUM_CH];
+  logic            [         1:0] refilling     [NUM_CH];
+  longint unsigned                longest_wait;
+  longint unsigned                least_margin;
+  logic            [CH_IDX_W-1:0] wait_ch;
+  logic            [CH_IDX_W-1:0] margin_ch;
+  logic            [CH_IDX_W-1:0] rd_ch;
+
+  assign rd_ch = dil_rd_ch[CH_IDX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle        <= '0;
+      longest_wait <= '0;
+      least_margin <= '1;
+      wait_ch      <= '0;
+      margin_ch    <= '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        read_seen[ch] <= '0;
+        refilling[ch] <= '1;
+      end
+    end else begin
+      cycle <= cycle + 1;
+      if (dil_re) begin
+        read_at[rd_ch][dil_rd_half] <= cycle;
+        if (!read_seen[rd_ch][dil_rd_half]) begin
+          read_seen[rd_ch][dil_rd_half] <= 1'b1;
+          if (cycle - pushed_at[rd_ch][dil_rd_half] > longest_wait) begin
+            longest_wait <= cycle - pushed_at[rd_ch][dil_rd_half];
+            wait_ch      <= rd_ch;
+          end
+        end
+      end
+      if (dil_we && !refilling[wr_ch][wr_half]) begin
+        refilling[wr_ch][wr_half] <= 1'b1;
+        if (read_seen[wr_ch][wr_half] && cycle - read_at[wr_ch][wr_half] < least_margin) begin
+          least_margin <= cycle - read_at[wr_ch][wr_half];
+          margin_ch    <= wr_ch;
+        end
+      end
+      if (block_push) begin
+        pushed_at[push_ch][block_half] <= cycle;
+        read_seen[push_ch][block_half] <= 1'b0;
+        refilling[push_ch][block_half] <= 1'b0;
+      end
+    end
+  end
+
+  final begin
+    if (longest_wait != 0) begin
+      $display("rdm_frm: longest BLOCK wait %0d cycles (channel %0d)", longest_wait, wait_ch);
+    end
+    if (least_margin != '1) begin
+      $display("rdm_frm: least margin from a half's last read to its refill %0d cycles (channel %0d)",
+               least_margin, margin_ch);
+    end
+  end
+
   // COVER POINTS
   c_close_normal :
   cover property (@(posedge clk) disable iff (!rst_n)
