@@ -262,7 +262,10 @@ pass). The queue findings V1 and V5 hold for the one-pass decoder as built.
        S_min, a flush one sample after it and an 8-symbol sync word at the
        restart, bit-exact against the model and the TRUNCATED block against
        the transmitted bits; ``a_half_taken`` and ``a_half_readable`` in the
-       framer's checker
+       framer's checker. With the half returning to 0 at a marker the
+       restarted channel's first write into the half comes 29,157 cycles
+       after the queued block was read (``make top-queue-long``), so the
+       case cannot fail on this hazard at a legal spacing (known issues)
    * - V2
      - The first re-detection summed z over i−2, i−1, i+1 and i+2 against a
        reference at i−1, so half of u_i came from pass 1's decision at i.
@@ -298,4 +301,6 @@ pass). The queue findings V1 and V5 hold for the one-pass decoder as built.
        in one sweep at S_min, the 9,600 sym/s block last and its next blocks
        back to back, bit-exact against the model and the transmitted bits;
        ``a_job_no_overflow`` in the decoder's checker, ``a_no_overflow``,
-       ``a_half_taken`` and ``a_half_readable`` in the framer's
+       ``a_half_taken`` and ``a_half_readable`` in the framer's. In the
+       large build the 16-symbol block waits 20,029 cycles and its half is
+       refilled 46,580 cycles after its last read (``make top-queue-long``)

@@ -237,6 +237,19 @@ A sync word cannot be found before L_sync symbols have been consumed since the
 restart, so a sync word that starts at the restart is the earliest that the
 format allows.
 
+At the end of every run the framer's checker prints the longest time from a
+BLOCK push to the first read of its half, and the least time from the last
+read of a half to the first write that refills it.
+
+=================  ===================  ======================  ====================
+case               longest BLOCK wait   least refill margin     measured by
+=================  ===================  ======================  ====================
+queue_block_large  20,029 cycles        46,580 cycles           ``make top-queue-long``
+queue_flush_large  20,029 cycles        29,157 cycles           ``make top-queue-long``
+queue_block_small  2,749 cycles         71,859 cycles           ``make test``
+queue_flush_small  2,749 cycles         52,941 cycles           ``make test``
+=================  ===================  ======================  ====================
+
 Cover points
 ------------
 
