@@ -85,8 +85,9 @@ runs `make -k lint test elab coverage formal mutants-ci`.
 - `make mutants` runs the deliberate test bugs of dv/mutants/mutants.tsv,
   each on a copy of the tree; `mutants-ci` runs those of the units listed in
   dv/mutants/units_ci.txt, which is every unit.
-- `make top-long`, `make top-review-long` and `make top-reconfig-long` run
-  the longer top-level cases (48 channels, mixed rates, every shape), and
+- `make top-long`, `make top-review-long`, `make top-reconfig-long` and
+  `make top-queue-long` run the longer top-level cases (48 channels, mixed
+  rates, every shape, the decoder's worst-case queue), and
   `make top-stress-long` runs the random soak on many seeds.
 - `make targets` measures the receiver targets on the design (one target
   each: `target-ber`, `target-fixed`, `target-detect`, `target-false-alarm`,
