@@ -235,7 +235,7 @@ After release 1.0 the plan's two receiver changes, the FIR of 32·D taps and a
 second pass of the decoder, were reviewed against the requirements, the plan
 and the specification. The second pass is not built, because the
 floating-point receiver showed that it loses (test conditions, Decoder second
-pass). The queue findings V1 and V5 hold for the one-pass decoder as built.
+pass). The queue findings V1 and V5 apply to the one-pass decoder as built.
 
 .. list-table::
    :header-rows: 1
