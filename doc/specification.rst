@@ -436,9 +436,13 @@ to 16) is the channel's threshold in sixteenths. A nominal symbol has
 \|I\| + \|Q\| between 18 and 50, so the floor on A only rejects windows that are
 nearly empty, such as the zeros after a restart or digital silence. Symbols before the restart count as
 zero. Sync detection also needs the symbol's ``present`` and at least L_sync
-symbols consumed since the restart, so a window that is mostly the zeros of a
-restart cannot fire on one or two noisy symbols. Postamble detection
-is gated only by its window.
+symbols consumed since the restart and since the last CLOSE, counting the
+symbol itself, so that its window holds neither the zeros of a restart nor
+the end of the previous burst. Such a window can fire on a few symbols. After
+a burst 20 dB above the channel's nominal level, for example, ``present``
+stays high for some 25 symbols while the detector scales the noise that
+follows to nearly zero, and the last postamble symbols alone can then pass
+the threshold. Postamble detection is gated only by its window.
 
 States
 ~~~~~~

@@ -189,7 +189,10 @@ module rdm_frm
   assign plan_desc.thr = post_try ? cfg_rdata.post_thr : cfg_rdata.sync_thr;
   assign plan_len = post_try ? cfg_rdata.post_len : cfg_rdata.sync_len;
   assign plan_pattern = post_try ? cfg_rdata.post_pattern : cfg_rdata.sync_pattern;
-  assign plan_fill       = s2_item.hist_full ? FILL_W'(HIST_DEPTH) :
+  // The sync word is searched only in symbols after the last close, so that the end of a strong
+  // burst and the quiet after it cannot fire on a few symbols.
+  assign plan_fill       = !post_try ? FILL_W'(state.searched) + 1'b1 :
+                           s2_item.hist_full ? FILL_W'(HIST_DEPTH) :
                            FILL_W'(s2_item.consumed[HIST_PTR_W-1:0]) + 1'b1;
 
   // CORRELATOR

@@ -45,7 +45,7 @@ module rdm_frm_corr
   logic  [    FILL_W-1:0] iss_fill;
   logic  [ PATTERN_W-1:0] iss_pattern;
   logic  [     LEN_W-1:0] iss_len;
-  logic                   iss_enough;  // at least L symbols since the restart
+  logic                   iss_enough;  // L symbols since the restart, or since the close for a sync word
   logic                   iss_last;
   logic                   iss_use;
 

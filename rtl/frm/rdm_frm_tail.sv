@@ -103,6 +103,9 @@ module rdm_frm_tail
 
     if (!state.in_payload) begin
       // search, park
+      if (state.searched != '1) begin
+        next.searched = state.searched + 1'b1;
+      end
       if (!state.parked && armed && !item.present) begin
         next.parked = 1'b1;
         data_report = symbol;
@@ -125,6 +128,7 @@ module rdm_frm_tail
         data_onset = symbol && state.fade_run == '0;
       end
       next.fade_run = fade_run;
+      next.searched = '0;
 
       // ends, then the payload write
       if (fade_run > FADE_RUN_W'(cfg.fade_limit)) begin

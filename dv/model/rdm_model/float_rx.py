@@ -208,6 +208,7 @@ class Receiver:
         half = np.zeros(cfg.rows * cfg.cols, dtype=complex)
         tags = np.zeros(cfg.rows * cfg.cols, dtype=bool)
         current = None
+        searched = 0
         length = cfg.rows * cfg.cols
         post_len = len(cfg.postamble)
 
@@ -308,7 +309,8 @@ class Receiver:
             history = np.roll(history, -1)
             history[-1] = soft
             if not in_payload:
-                if (sym_present and j + 1 >= len(cfg.sync)
+                searched += 1
+                if (sym_present and searched >= len(cfg.sync)
                         and self._detected(history, cfg.sync, cfg.sync_thr)):
                     in_payload = True
                     block_index = 0
@@ -332,6 +334,7 @@ class Receiver:
                     closed = self._close(current, END_NO_POSTAMBLE, j)
                 if closed:
                     in_payload = False
+                    searched = 0
                 else:
                     half[block_index] = soft
                     tags[block_index] = not sym_present

@@ -46,6 +46,17 @@ def sync_clear(sync, threshold):
     return True
 
 
+def cut_tail(rng, fields, noise):
+    """Payload of a burst that ends NO_POSTAMBLE on the head of the sync word, then zeros with
+    power still present. A sync search whose window reached back over the close would fire."""
+    sync = fields["SYNC"][:fields["SYNC_LEN"]]
+    head = 8
+    length = fields["MAX_BLOCKS"] * fields["ROWS"] * fields["COLS"] + fields["POST_LEN"] + fields["POST_WIN"]
+    symbols = [point(rng, rng.randint(0, 7), noise) for _ in range(length - head)]
+    symbols += [point(rng, 2 * q, 0) for q in sync[:head]]
+    return symbols + [(0, 0, 1)] * len(sync)
+
+
 def stream(rng, fields, bursts):
     symbols = []
     block = fields["ROWS"] * fields["COLS"]
@@ -54,6 +65,9 @@ def stream(rng, fields, bursts):
         noise = rng.randint(0, 12)
         symbols += [point(rng, 4, noise) for _ in range(32)]
         symbols += [point(rng, 2 * q, noise) for q in fields["SYNC"][:fields["SYNC_LEN"]]]
+        if rng.random() < 0.2:
+            symbols += cut_tail(rng, fields, noise)
+            continue
         payload = rng.randint(1, fields["MAX_BLOCKS"] + 1) * block
         payload += rng.randint(0, fields["POST_WIN"]) if rng.random() < 0.7 else rng.randint(-3, 8)
         fade_at = rng.randint(0, payload) if rng.random() < 0.4 else -1

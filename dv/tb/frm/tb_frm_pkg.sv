@@ -124,6 +124,7 @@ package tb_frm_pkg;
     frm_set   cfg;
     int       hist_i     [$];  // oldest first, 32 entries
     int       fill;            // symbols since the restart, saturating at 32
+    int       searched;        // symbols since the restart or the last close
     int       hist_q     [$];
     bit       payload;
     bit       parked;
@@ -152,6 +153,7 @@ package tb_frm_pkg;
 
     function void restart();
       fill = 0;
+      searched = 0;
       hist_i.delete();
       hist_q.delete();
       for (int i = 0; i < 32; i++) begin
@@ -215,7 +217,8 @@ package tb_frm_pkg;
 
     function void close(int cause, int stamp);
       push_job(EXP_CLOSE, stamp, cause);
-      payload = 0;
+      payload  = 0;
+      searched = 0;
     endfunction
 
     function void step(int si, int sq, bit present, int stamp);
@@ -228,11 +231,13 @@ package tb_frm_pkg;
       if (commit && ((stamp - commit_stamp) & 16'hffff) < 16'h8000) armed = 1;
 
       if (!payload) begin
+        searched++;
         if (parked) begin
         end else if (armed && !present) begin
           parked = 1;
           parks.push_back(stamp);
-        end else if (present && detected(cfg.sync, cfg.sync_len, cfg.sync_thr)) begin
+        end else if (present && searched >= cfg.sync_len &&
+                     detected(cfg.sync, cfg.sync_len, cfg.sync_thr)) begin
           push_job(EXP_OPEN, stamp);
           payload  = 1;
           blocks   = 0;

@@ -50,7 +50,7 @@ class Framer:
         self.parked = False
         self.park_stamp = None
         self.burst_states = []
-        self.consumed = 0                  # symbols since the restart
+        self.searched = 0                  # symbols since the restart or the last close
         self.fade_onsets = []              # stamps of falls of present inside a burst
 
     def set_commit(self, stamp):
@@ -64,19 +64,19 @@ class Framer:
         jobs = []
         present = soft.present
         self.history = self.history[1:] + [(soft.i, soft.q)]
-        self.consumed += 1
 
         # park arming
         if self.commit_stamp is not None and not self.armed and soft.stamp >= self.commit_stamp:
             self.armed = True
 
         if self.state == SEARCH:
+            self.searched += 1
             if self.parked:
                 pass
             elif self.armed and not present:
                 self.parked = True
                 self.park_stamp = soft.stamp
-            elif (present and self.consumed >= len(self.sync)
+            elif (present and self.searched >= len(self.sync)
                   and detected(self.history[HISTORY - len(self.sync):], self.sync,
                                self.sync_thr)):
                 jobs.append(("OPEN", soft.stamp))
@@ -133,6 +133,7 @@ class Framer:
     def _close(self, cause, stamp, jobs):
         jobs.append(("CLOSE", cause, stamp))
         self.state = SEARCH
+        self.searched = 0
 
     def apply(self, stamp):
         """The APPLY marker reaches the framer; returns the jobs it sends before it."""
