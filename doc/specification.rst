@@ -484,6 +484,26 @@ A commit whose R·C < L_post + W is refused, so every postamble decision comes
 before the next half fills. The framer's burst state after symbol k is 1 when
 it is in PAYLOAD after these steps.
 
+Fades over the sync word
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The radiometer falls about 1.1 dB a symbol, so ``present`` drops some 8
+symbols after the start of a deep fade with FADE_THR = P0/8, and some 11 with
+P0/16. A sync word whose last symbols are already faded can still be detected
+on the symbols before the fade. The framer makes no special case of it, and
+one of two outcomes is required:
+
+* No burst is opened. This is the usual outcome when fewer than about a third
+  of the sync symbols come before the fade, because the floor on A or the
+  threshold is then not reached.
+* The burst opens at the end of its sync word and runs as for a fade inside
+  the payload. It ends NORMAL, or LOST when the fade exceeds FADE_LIMIT, and
+  every block sent entirely from 20 symbols after the fade's end decodes as it
+  would without the fade. Blocks that overlap the fade or those 20 symbols
+  are not defined, because each block is decoded as one codeword.
+
+An opening at any other symbol is a fault.
+
 Markers
 ~~~~~~~
 

@@ -2,15 +2,17 @@ REVIEW_DIR := $(TOP_DIR)/review
 
 # RUNS PER BUILD
 
-REVIEW_CI_large   := constant_run weak_after_strong weak_after_strong_close slow_sink level_m40 \
-                     level_m30 level_m20 level_m10 level_m3 post_window fade_preamble no_postamble \
-                     lost_burst adjacent_2400 adjacent_4800 adjacent_9600 adjacent_mixed \
-                     doppler_2400 doppler_4800 doppler_9600
-REVIEW_CI_small   := weak_after_strong level_m40 level_m3 post_window fade_preamble no_postamble \
-                     lost_burst doppler_2400 doppler_4800 doppler_9600 constant_run adjacent_2400 \
-                     adjacent_4800 adjacent_9600 adjacent_mixed
+REVIEW_CI_large   := constant_run weak_after_strong weak_after_strong_close \
+                     weak_after_strong_close_36 slow_sink level_m40 level_m30 level_m20 level_m10 \
+                     level_m3 post_window fade_preamble fade_sync no_postamble lost_burst \
+                     adjacent_2400 adjacent_4800 adjacent_9600 adjacent_mixed doppler_2400 \
+                     doppler_4800 doppler_9600
+REVIEW_CI_small   := weak_after_strong level_m40 level_m3 post_window fade_preamble fade_sync \
+                     no_postamble lost_burst doppler_2400 doppler_4800 doppler_9600 constant_run \
+                     adjacent_2400 adjacent_4800 adjacent_9600 adjacent_mixed
 REVIEW_LONG_large :=
-REVIEW_LONG_small := weak_after_strong_close slow_sink level_m30 level_m20 level_m10 full_bursts
+REVIEW_LONG_small := weak_after_strong_close weak_after_strong_close_36 slow_sink level_m30 \
+                     level_m20 level_m10 full_bursts
 
 .PHONY: top-review-long
 

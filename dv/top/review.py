@@ -31,10 +31,11 @@ class Sent:
     start: int
     end: int
     burst: object
-    mode: str = "require"           # require, measure or observe
+    mode: str = "require"           # require, either (as built or missed), measure or observe
     cause: int = NORMAL
     delivered_blocks: int = None    # blocks in the delivered payload, all sent when None
     scored: int = None              # leading blocks whose bits must be right, all when None
+    skipped: int = 0                # leading blocks left out of the scored ones
     label: str = ""
 
 
@@ -90,6 +91,8 @@ class Case:
     builder: object
     builds: tuple = ("large", "small")
     options: str = ""        # harness options; review.mk splits the runs into CI and long
+    seed: int = None         # a fixed seed in place of the run's
+    draws: str = None        # the case whose random stream it draws, its own when None
 
 
 def sps(rate):
@@ -118,7 +121,7 @@ def delivered_length(sent):
 def expected_bits(sent):
     fmt = sent.burst.format
     blocks = fmt.num_blocks if sent.scored is None else sent.scored
-    return sent.burst.bits[:blocks * fmt.bits_per_block]
+    return sent.burst.bits[sent.skipped * fmt.bits_per_block:blocks * fmt.bits_per_block]
 
 
 def bit_errors(delivered, wanted):
@@ -134,15 +137,17 @@ def write_plan(directory, stream, results):
     for number, sent in enumerate(stream.sent):
         index = delivered_index(results, sent, taken)
         wanted = expected_bits(sent)
+        skip = sent.skipped * sent.burst.format.bits_per_block
         entry = {"channel": sent.channel, "sent": number, "label": sent.label,
                  "mode": sent.mode, "cause": sent.cause, "delivered": index,
-                 "length": delivered_length(sent), "bits": "".join(str(int(b)) for b in wanted)}
+                 "length": delivered_length(sent), "skip": skip,
+                 "bits": "".join(str(int(b)) for b in wanted)}
         if index is None:
             model = "missed"
         else:
             words = results[sent.channel].bursts[index]
             cause = results[sent.channel].causes[index]
-            bits = payload_bits(words)
+            bits = payload_bits(words)[skip:]
             model = "%s, %d bits, %d of %d scored bits wrong" % (
                 CAUSE_NAMES[cause], bits.size, bit_errors(bits, wanted), wanted.size)
         entry["model"] = model
@@ -322,6 +327,26 @@ def fade_preamble(rng):
     return stream, [], 0
 
 
+def fade_sync(rng):
+    """30 dB fades of 100 symbols from the 7th, 10th, 13th and 16th symbol of the sync word, in
+    bursts of four 64-symbol blocks, then a clean burst.
+
+    A burst may be missed. One that opens must end NORMAL with its last two blocks right, the
+    blocks sent entirely from 20 symbols after the fade's end.
+    """
+    rate = 9600
+    stream = Stream(rng, 11.0, -20.0, rate)
+    cs = stream.channel_set(0, rate, -60000.0, -20.0, rows=8, cols=8, max_blocks=4)
+    stream.command(0, 0, "COMMIT", cs)
+    end = 0
+    for into in (6, 9, 12, 15):
+        end = stream.send(0, cs, end + 1500, 4, deep_fades=[DeepFade(32 + into, 100, 30.0)],
+                          mode="either", skipped=2,
+                          label="fade from sync symbol %d of 16" % (into + 1))
+    stream.send(0, cs, end + 1500, 2, label="clean burst after")
+    return stream, [], 0
+
+
 def no_postamble(rng):
     """A burst that stops after MAX_BLOCKS blocks, and one whose data runs past them."""
     rate = 9600
@@ -417,6 +442,8 @@ CASES = {
     "constant_run": Case(constant_run),
     "weak_after_strong": Case(weak_after_strong(40)),
     "weak_after_strong_close": Case(weak_after_strong(24)),
+    "weak_after_strong_close_36": Case(weak_after_strong(24), seed=36,
+                                       draws="weak_after_strong_close"),
     "slow_sink": Case(slow_sink, options="+ready=25"),
     "level_m40": Case(soft_range(-40.0)),
     "level_m30": Case(soft_range(-30.0)),
@@ -426,6 +453,7 @@ CASES = {
     "post_window": Case(post_window),
     "full_bursts": Case(full_bursts, ("small",), "+ready=100"),
     "fade_preamble": Case(fade_preamble),
+    "fade_sync": Case(fade_sync),
     "no_postamble": Case(no_postamble),
     "lost_burst": Case(lost_burst),
     "adjacent_2400": Case(adjacent(2400)),
@@ -441,7 +469,9 @@ CASES = {
 # GENERATION
 
 def generate(name, case, out, seed):
-    stream, extra, refused = case.builder(case_rng(seed, name))
+    if case.seed is not None:
+        seed = case.seed
+    stream, extra, refused = case.builder(case_rng(seed, case.draws or name))
     if "samples" not in vars(stream):
         freeze(stream)
     directory = os.path.join(out, name)
@@ -487,7 +517,8 @@ def check(directory, dump):
         index = entry["delivered"]
         got = bursts.get(ch, [])
         head = "channel %d sent %d (%s)" % (ch, entry["sent"], entry["label"])
-        if index is None or index >= len(got):
+        missed = index is None or index >= len(got)
+        if missed:
             errors = wanted.size
             length = 0
             line = "%s: not delivered, %d of %d scored bits missing" % (head, errors, wanted.size)
@@ -496,7 +527,7 @@ def check(directory, dump):
             words = got[index]
             cause = (words[0][0] >> 22) & 3
             bits = payload_bits(words)
-            errors = bit_errors(bits, wanted)
+            errors = bit_errors(bits[entry.get("skip", 0):], wanted)
             length = bits.size
             line = "%s: delivered as burst %d, %s, %d bits, %d of %d scored bits wrong" % (
                 head, index, CAUSE_NAMES[cause], length, errors, wanted.size)
@@ -504,6 +535,8 @@ def check(directory, dump):
             print("MEASURED %s" % line)
         elif entry["mode"] == "observe":
             print("OBSERVED %s" % line)
+        elif entry["mode"] == "either" and index is None:
+            print("%s, as in the model, which the case allows" % line)
         else:
             bad = errors != 0 or cause != entry["cause"] or length != entry["length"]
             if bad:
