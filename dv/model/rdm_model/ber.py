@@ -156,6 +156,44 @@ def payload_bits(words):
     return bits[:count]
 
 
+def missed_report(fmt, chan, point, result):
+    """For each burst the bit-exact receiver missed: the fading gain over its sync word and the
+    sync correlation at the symbol where a detected burst of the run would have opened."""
+    from .fixed.frm import correlate
+    sps = tx.samples_per_symbol(fmt.symbol_rate)
+    length = len(fmt.sync)
+
+    def sync_end(number):
+        return chan.bursts[number].start + (fmt.prefix_length + length - 1) * sps
+
+    delays = [result.open_stamps[match] - sync_end(number)
+              for number, match in enumerate(point.matches) if match is not None]
+    delay = float(np.median(delays)) if delays else 0.0
+    lines = []
+    for number, match in enumerate(point.matches):
+        if match is not None:
+            continue
+        gain = chan.bursts[number].gain
+        first = (tx.PULSE_SPAN + fmt.prefix_length) * sps
+        power = np.abs(gain[first:first + length * sps]) ** 2 if gain is not None \
+            else np.ones(length * sps)
+        per_symbol = 10 * np.log10(power.reshape(length, sps).mean(axis=1))
+        due = sync_end(number) + delay
+        history = []
+        nearest = None
+        for symbol, soft in result.symbols:
+            history.append((soft.i, soft.q))
+            if nearest is None or abs(symbol.stamp - due) < abs(nearest[0] - due):
+                c, a = correlate(history[-length:], fmt.sync)
+                nearest = (symbol.stamp, c, a, symbol.present)
+        _, c, a, present = nearest
+        lines.append("missed burst %d: sync gain mean %.1f dB, lowest symbol %.1f dB; at the "
+                     "opening symbol 16C/A %.1f, A %d, present %d"
+                     % (number, 10 * np.log10(power.mean()), per_symbol.min(),
+                        16 * c / max(a, 1), a, present))
+    return lines
+
+
 def soft_histogram(rails):
     """Fraction of soft rail magnitudes in SOFT_BINS (the last bin, 63 and above, is full scale)."""
     counts, _ = np.histogram(np.abs(np.asarray(rails, dtype=float)), bins=SOFT_BINS)
@@ -215,6 +253,8 @@ def main():
     parser.add_argument("--true-level", action="store_true", help="float: nominal level")
     parser.add_argument("--histogram", action="store_true",
                         help="soft rail magnitudes of tracking-mode symbols")
+    parser.add_argument("--misses", action="store_true",
+                        help="fixed: channel gain and sync correlation of each missed burst")
     parser.add_argument("--noise-only", type=int, default=0, metavar="SYMBOLS",
                         help="count false alarms on this many symbols of noise instead")
     args = parser.parse_args()
@@ -239,8 +279,10 @@ def main():
                 print("float soft histogram", " ".join("%.4f" % v for v in
                                                        soft_histogram(float_rails(rx))))
         if args.receiver in ("fixed", "both"):
-            point, result = run_fixed(fmt, chan, samples, trace=args.histogram)
+            point, result = run_fixed(fmt, chan, samples, trace=args.histogram or args.misses)
             print(describe(head + " fixed", point), flush=True)
+            if args.misses:
+                print("\n".join(missed_report(fmt, chan, point, result)))
             if args.histogram:
                 print("fixed soft histogram", " ".join("%.4f" % v for v in
                                                        soft_histogram(fixed_rails(result))))

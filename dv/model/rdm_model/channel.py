@@ -44,6 +44,7 @@ class BurstPlacement:
     phase: float = 0.0             # carrier phase at the first symbol, radians
     fading: Fading = None
     deep_fades: list = field(default_factory=list)
+    gain: np.ndarray = None        # fading gain drawn at synthesis, from PULSE_SPAN symbols ahead
 
 
 @dataclass
@@ -126,7 +127,8 @@ def place_burst(placement, rng):
 
     # fading, deep fades, carrier offset
     if placement.fading is not None:
-        wave = wave * fading_gain(wave.size, placement.fading, rng)
+        placement.gain = fading_gain(wave.size, placement.fading, rng)
+        wave = wave * placement.gain
     for fade in placement.deep_fades:
         begin = tx.PULSE_SPAN * sps + fade.start_symbol * sps
         end = begin + fade.length * sps
