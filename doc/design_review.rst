@@ -227,3 +227,45 @@ a failing case, and each case below failed on the RTL before its fix.
      - None in the RTL. AXI4-Stream lets a sink ignore them while TVALID is
        low, and the interface document now says so.
      - gate-level reset test (``make gate``) checks the control outputs only
+
+Framer rules from the receiver runs
+-----------------------------------
+
+These cases came from the top-level review runs and the fading measurements.
+Each failed in both models before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - U1
+     - A burst 20 dB above the channel's level closes, and ``present`` stays
+       high while the detector scales the noise that follows to nearly zero.
+       In ``review_weak_after_strong_close`` at seed 36 a sync window of the
+       last 7 postamble symbols and 9 zeros reached 16·C/A = 13.3 with
+       A = 172 against a floor of 128. The framer opened 9 symbols after the
+       close and missed the weak burst, sent 24 symbols after the strong one.
+     - serious
+     - Sync detection needs L_sync symbols since the last CLOSE as well as
+       since the restart (specification, Correlation).
+     - ``review_weak_after_strong_close_36`` in both builds; the case on
+       seeds 1 to 10 and 36 in both builds; ``frm`` vectors with bursts that
+       end NO_POSTAMBLE on the head of the sync word, where the old rule
+       opened 7 false bursts
+   * - U2
+     - A 30 dB fade that starts inside the sync word reaches ``present`` 8
+       to 11 symbols late, so the framer opens the burst on the sync symbols
+       before the fade. The specification gave no outcome, and the two-block
+       burst of ``review_fade_preamble`` decoded with errors in every word.
+     - minor
+     - The specification allows two outcomes (Fades over the sync word): no
+       burst, or a burst opened at the end of its sync word that ends NORMAL
+       with every block sent entirely from 20 symbols after the fade's end
+       right. The design met the rule unchanged.
+     - ``review_fade_sync`` in both builds; fades from each of the 16 sync
+       symbols on 10 seeds in the bit-exact model

@@ -260,6 +260,37 @@ the bit-exact one, so the fixed-point loss is 0.02 dB against the bound of
 0.3 dB. The number of missed bursts does not fall with Eb/N0, and with them
 counted as errors the BER stays between 6e-3 and 1.2e-2.
 
+The table was measured before the sync search was limited to the symbols
+after the last close (specification, Correlation). We measured the 11 dB
+row again with that rule and it did not change in either receiver, and
+neither did the ten seeds at 11 dB (198 of 200 detected, 4.91e-3 float and
+5.07e-3 fixed) or the false alarms. The rows from 12 to 14 dB were not
+measured again.
+
+Missed bursts
+-------------
+
+The bursts missed in the 600-burst set are lost to the channel. Both
+receivers miss the same ones, and in each the sync word lies in a dip of the
+fading, so that the correlation at the symbol where the burst would open stays
+below the threshold of 10/16. The correlation peaks there, so the framer is
+searching at the right symbol and finds too little of the word. ``--misses``
+adds these lines to the run of the bit-exact receiver:
+
+==========  =====  =====  ============================  ==============  =======
+Eb/N0 (dB)  seed   burst  sync word gain, mean (dB)     lowest symbol   16·C/A
+==========  =====  =====  ============================  ==============  =======
+11          2      6      −2.9                          −15.3 dB        7.9
+11          2      25     −9.5                          −14.0 dB        8.0
+11          3      30     −7.3                          −16.3 dB        8.6
+11          4      3      −8.0                          −15.8 dB        7.0
+==========  =====  =====  ============================  ==============  =======
+
+In burst 25 ``present`` had also fallen. A lower threshold would trade these
+misses for false alarms, and the channel and the receiver set are fixed by
+these conditions, so we leave them. The detection target allows 6 misses in
+600 bursts.
+
 Status against the targets
 --------------------------
 

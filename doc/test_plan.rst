@@ -36,7 +36,10 @@ Features and tests
      - bursts against the model
    * - correlators, censoring, deinterleaver, end causes, parking
      - ``frm``, ``top_*``
-     - jobs, causes and park reports against an independent reference
+     - jobs, causes and park reports against an independent reference, and
+       the model's jobs on vectors that include bursts ending NO_POSTAMBLE on
+       the head of the sync word, which a sync search reaching back over the
+       close would answer with a false burst
    * - Viterbi decoder, erasures, quality
      - ``dec``
      - decoder items against the model for every R and C limit, with a
@@ -195,9 +198,13 @@ review_post_window       6 x 6 with L_post 32 and W 4, a refused 5 x 7          
 review_no_postamble      NO_POSTAMBLE at MAX_BLOCKS, then a normal burst            R12
 review_full_bursts       a full-length burst on every channel, pool at its limit    R8
 review_constant_run      1,024 symbols of constant data, then random data           S3
-review_weak_after_*      a strong burst at +Rs/8, then one 20 dB weaker at −Rs/8    S4
+review_weak_after_*      a strong burst at +Rs/8, then one 20 dB weaker at −Rs/8,   S4 U1
+                         40 or 24 symbols later, and the 24-symbol gap at seed 36
 review_slow_sink         TREADY at 25%, long bursts on two channels                 S5
 review_fade_preamble     a 30 dB fade over the prefix or sync word                  corners
+review_fade_sync         30 dB fades from the 7th to the 16th sync symbol: each     U2
+                         burst missed as in the model, or NORMAL with its blocks
+                         after the fade right
 review_lost_burst        a fade longer than FADE_LIMIT                              corners
 review_adjacent_*        neighbours 20 dB stronger at 2.5 times the rate            corners
 review_doppler_*         ±Rs/8 at every rate                                        corners
