@@ -270,26 +270,33 @@ measured again.
 Missed bursts
 -------------
 
-The bursts missed in the 600-burst set are lost to the channel. Both
-receivers miss the same ones, and in each the sync word lies in a dip of the
-fading, so that the correlation at the symbol where the burst would open stays
-below the threshold of 10/16. The correlation peaks there, so the framer is
-searching at the right symbol and finds too little of the word. ``--misses``
-adds these lines to the run of the bit-exact receiver:
+The bursts missed in the 600-burst set are lost to the channel. In each the
+sync word lies in a dip of the fading, and at the symbol where a detected
+burst would have opened the correlation stays below the threshold of 10/16 or
+the symbol's ``present`` is low. At 11 dB both receivers miss the same bursts,
+and the symbols around that one show the correlation peaking there, so the
+framer looks at the right symbol and finds too little of the word.
+``--misses`` adds these lines to the run of the bit-exact receiver, and we
+ran it at 11 and 14 dB:
 
-==========  =====  =====  ============================  ==============  =======
-Eb/N0 (dB)  seed   burst  sync word gain, mean (dB)     lowest symbol   16·C/A
-==========  =====  =====  ============================  ==============  =======
-11          2      6      −2.9                          −15.3 dB        7.9
-11          2      25     −9.5                          −14.0 dB        8.0
-11          3      30     −7.3                          −16.3 dB        8.6
-11          4      3      −8.0                          −15.8 dB        7.0
-==========  =====  =====  ============================  ==============  =======
+==========  =====  =====  ============================  ==============  =======  =======
+Eb/N0 (dB)  seed   burst  sync word gain, mean (dB)     lowest symbol   16·C/A   present
+==========  =====  =====  ============================  ==============  =======  =======
+11          2      6      −2.9                          −15.3 dB        7.9      high
+11          2      25     −9.5                          −14.0 dB        8.0      low
+11          3      30     −7.3                          −16.3 dB        8.6      high
+11          4      3      −8.0                          −15.8 dB        7.0      high
+14          1      84     −4.0                          −24.8 dB        12.1     low
+14          2      6      −2.9                          −15.3 dB        9.8      high
+14          2      25     −9.5                          −14.0 dB        10.0     low
+14          4      3      −8.0                          −15.8 dB        9.0      high
+==========  =====  =====  ============================  ==============  =======  =======
 
-In burst 25 ``present`` had also fallen. A lower threshold would trade these
-misses for false alarms, and the channel and the receiver set are fixed by
-these conditions, so we leave them. The detection target allows 6 misses in
-600 bursts.
+The same dips cost three of the bursts at both points, which is why the
+count does not fall with Eb/N0. A lower threshold or a looser power gate
+would trade these misses for false alarms, and the channel and the receiver
+set are fixed by these conditions, so we leave them. The detection target
+allows 6 misses in 600 bursts. The points at 12 and 13 dB were not analysed.
 
 Status against the targets
 --------------------------
