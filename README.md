@@ -266,9 +266,9 @@ in dv/known_issues.txt. The other open points are these.
   the loss lies in the receiver structure under this channel
   (doc/test_conditions.rst).
 - In the models, 4 or 5 of 600 bursts are missed at every point from 11 to
-  14 dB, the same ones in both receivers. Those at 11 dB are lost to dips of
-  the fading over the sync word (doc/test_conditions.rst, Missed bursts), and
-  596 of 600 meets the detection target.
+  14 dB. Those at 11 and 14 dB were traced to dips of the fading over the
+  sync word (doc/test_conditions.rst, Missed bursts), and 596 of 600 meets
+  the detection target.
 - At 2,400 sym/s the 64-tap FIR reaches only 24 dB of stopband, so a
   neighbour 20 dB stronger at the closest legal spacing leaves about −11.5 dB
   of interference (doc/test_conditions.rst). The Doppler and adjacent-channel
