@@ -487,10 +487,10 @@ it is in PAYLOAD after these steps.
 Fades over the sync word
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The radiometer falls about 1.1 dB a symbol, so ``present`` drops some 8
-symbols after the start of a deep fade with FADE_THR = P0/8, and some 11 with
-P0/16. A sync word whose last symbols are already faded can still be detected
-on the symbols before the fade. The framer makes no special case of it, and
+In a deep fade p falls about 1.1 dB a symbol, so ``present`` drops some 8
+symbols after the fade starts when FADE_THR is 9 dB below the burst's level,
+and some 11 symbols when it is 12 dB below. A sync word whose last symbols
+are already faded can still be detected on the symbols before the fade. The framer makes no special case of it, and
 one of two outcomes is required:
 
 * No burst is opened. This is the usual outcome when fewer than about a third
