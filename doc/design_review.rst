@@ -287,10 +287,10 @@ pass). The queue findings V1 and V5 apply to the one-pass decoder as built.
        S_min, a flush one sample after it and an 8-symbol sync word at the
        restart, bit-exact against the model and the TRUNCATED block against
        the transmitted bits; ``a_half_taken`` and ``a_half_readable`` in the
-       framer's checker. With the half returning to 0 at a marker the
-       restarted channel's first write into the half comes 29,157 cycles
+       framer's checker. Measured with the half still returning to
+       0 at a marker, the restarted channel's first write into the half comes 29,157 cycles
        after the queued block was read (``make top-queue-long``), so the
-       case cannot fail on this hazard at a legal spacing (known issues)
+       case cannot fail on this hazard at a legal spacing
    * - V2
      - The first re-detection summed z over i−2, i−1, i+1 and i+2 against a
        reference at i−1, so half of u_i came from pass 1's decision at i.
@@ -329,3 +329,45 @@ pass). The queue findings V1 and V5 apply to the one-pass decoder as built.
        ``a_half_taken`` and ``a_half_readable`` in the framer's. In the
        large build the 16-symbol block waits 20,029 cycles and its half is
        refilled 46,580 cycles after its last read (``make top-queue-long``)
+
+Framer rules from the receiver runs
+-----------------------------------
+
+These cases came from the top-level review runs and the fading measurements.
+Each failed in both models before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - U1
+     - A burst 20 dB above the channel's level closes, and ``present`` stays
+       high while the detector scales the noise that follows to nearly zero.
+       In ``review_weak_after_strong_close`` at seed 36 a sync window of the
+       last 7 postamble symbols and 9 zeros reached 16·C/A = 13.3 with
+       A = 172 against a floor of 128. The framer opened 9 symbols after the
+       close and missed the weak burst, sent 24 symbols after the strong one.
+     - serious
+     - Sync detection needs L_sync symbols since the last CLOSE as well as
+       since the restart (specification, Correlation).
+     - ``review_weak_after_strong_close_36`` in both builds; the case on
+       seeds 1 to 10 and 36 in both builds; ``frm`` vectors with bursts that
+       end NO_POSTAMBLE on the head of the sync word, where the old rule
+       opened 7 false bursts
+   * - U2
+     - A 30 dB fade that starts inside the sync word reaches ``present`` 8
+       to 11 symbols late, so the framer opens the burst on the sync symbols
+       before the fade. The specification gave no outcome, and the two-block
+       burst of ``review_fade_preamble`` decoded with errors in every word.
+     - minor
+     - The specification allows two outcomes (Fades over the sync word): no
+       burst, or a burst opened at the end of its sync word that ends NORMAL
+       with every block sent entirely from 20 symbols after the fade's end
+       right. The design met the rule unchanged.
+     - ``review_fade_sync`` in both builds; fades from each of the 16 sync
+       symbols on 10 seeds in the bit-exact model

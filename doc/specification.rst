@@ -484,9 +484,13 @@ to 16) is the channel's threshold in sixteenths. A nominal symbol has
 \|I\| + \|Q\| between 18 and 50, so the floor on A only rejects windows that are
 nearly empty, such as the zeros after a restart or digital silence. Symbols before the restart count as
 zero. Sync detection also needs the symbol's ``present`` and at least L_sync
-symbols consumed since the restart, so a window that is mostly the zeros of a
-restart cannot fire on one or two noisy symbols. Postamble detection
-is gated only by its window.
+symbols consumed since the restart and since the last CLOSE, counting the
+symbol itself, so that its window holds neither the zeros of a restart nor
+the end of the previous burst. Such a window can fire on a few symbols. After
+a burst 20 dB above the channel's nominal level, for example, ``present``
+stays high for some 25 symbols while the detector scales the noise that
+follows to nearly zero, and the last postamble symbols alone can then pass
+the threshold. Postamble detection is gated only by its window.
 
 States
 ~~~~~~
@@ -527,6 +531,26 @@ Each symbol k of a channel goes through these steps in order.
 A commit whose R·C < L_post + W is refused, so every postamble decision comes
 before the next half fills. The framer's burst state after symbol k is 1 when
 it is in PAYLOAD after these steps.
+
+Fades over the sync word
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a deep fade p falls about 1.1 dB a symbol, so ``present`` drops some 8
+symbols after the fade starts when FADE_THR is 9 dB below the burst's level,
+and some 11 symbols when it is 12 dB below. A sync word whose last symbols
+are already faded can still be detected on the symbols before the fade. The framer makes no special case of it, and
+one of two outcomes is required:
+
+* No burst is opened. This is the usual outcome when fewer than about a third
+  of the sync symbols come before the fade, because the floor on A or the
+  threshold is then not reached.
+* The burst opens at the end of its sync word and runs as for a fade inside
+  the payload. It ends NORMAL, or LOST when the fade exceeds FADE_LIMIT, and
+  every block sent entirely from 20 symbols after the fade's end decodes as it
+  would without the fade. Blocks that overlap the fade or those 20 symbols
+  are not defined, because each block is decoded as one codeword.
+
+An opening at any other symbol is a fault.
 
 Markers
 ~~~~~~~

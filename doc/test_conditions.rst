@@ -307,7 +307,7 @@ symbol of the sync word. Each block of a NORMAL burst is scored with the mean
 shadowing S over its 128 symbols, as the channel model applied it. For pass 1,
 the receiver as specified:
 
-==============================================  =========  =========  ==========  ==========
+==============================================  =========  =========  ==========  ===
 pass 1                                          10 seeds   10 seeds   600 bursts  600 bursts
                                                 11 dB      14 dB      11 dB       14 dB
 ==============================================  =========  =========  ==========  ==========
@@ -450,6 +450,44 @@ A second pass could only approach the bound with a reference that does not
 integrate the Doppler estimate, for example a frequency estimate of its own
 from the data-stripped z of the block, and with pass 1's errors kept out of
 the reference. Neither was measured.
+=======
+The table was measured before the sync search was limited to the symbols
+after the last close (specification, Correlation). We measured the 11 dB
+row again with that rule and it did not change in either receiver, and
+neither did the ten seeds at 11 dB (198 of 200 detected, 4.91e-3 float and
+5.07e-3 fixed) or the false alarms. The rows from 12 to 14 dB were not
+measured again.
+
+Missed bursts
+-------------
+
+The bursts missed in the 600-burst set are lost to the channel. In each the
+sync word lies in a dip of the fading, and at the symbol where a detected
+burst would have opened the correlation stays below the threshold of 10/16 or
+the symbol's ``present`` is low. At 11 dB both receivers miss the same bursts,
+and the symbols around that one show the correlation peaking there, so the
+framer looks at the right symbol and finds too little of the word.
+``--misses`` adds these lines to the run of the bit-exact receiver, and we
+ran it at 11 and 14 dB:
+
+==========  =====  =====  ============================  ==============  =======  =======
+Eb/N0 (dB)  seed   burst  sync word gain, mean (dB)     lowest symbol   16·C/A   present
+==========  =====  =====  ============================  ==============  =======  =======
+11          2      6      −2.9                          −15.3 dB        7.9      high
+11          2      25     −9.5                          −14.0 dB        8.0      low
+11          3      30     −7.3                          −16.3 dB        8.6      high
+11          4      3      −8.0                          −15.8 dB        7.0      high
+14          1      84     −4.0                          −24.8 dB        12.1     low
+14          2      6      −2.9                          −15.3 dB        9.8      high
+14          2      25     −9.5                          −14.0 dB        10.0     low
+14          4      3      −8.0                          −15.8 dB        9.0      high
+==========  =====  =====  ============================  ==============  =======  =======
+
+The same dips cost three of the bursts at both points, which is why the
+count does not fall with Eb/N0. A lower threshold or a looser power gate
+would trade these misses for false alarms, and the channel and the receiver
+set are fixed by these conditions, so we leave them. The detection target
+allows 6 misses in 600 bursts. The points at 12 and 13 dB were not analysed.
 
 Status against the targets
 --------------------------

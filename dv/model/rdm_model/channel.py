@@ -45,6 +45,7 @@ class BurstPlacement:
     fading: Fading = None
     deep_fades: list = field(default_factory=list)
     shadow_db: np.ndarray = field(default=None, repr=False)   # per burst symbol, set when placed
+    gain: np.ndarray = field(default=None, repr=False)        # fading gain drawn at synthesis
 
 
 @dataclass
@@ -134,6 +135,7 @@ def place_burst(placement, rng):
     # fading, deep fades, carrier offset
     if placement.fading is not None:
         gain, shadow = fading_parts(wave.size, placement.fading, rng)
+        placement.gain = gain
         wave = wave * gain
         peaks = tx.PULSE_SPAN * sps + np.arange(placement.burst.length) * sps
         placement.shadow_db = 20.0 * np.log10(shadow[peaks])
