@@ -32,7 +32,7 @@ module rdm_chan_formal #(
   assign coef.wdata = '0;
   assign out.ready  = out_ready;
 
-  logic overflow;
+  rdm_overflow_if overflow ();
 
   rdm_chan #(
     .NUM_CH(NUM_CH)
@@ -44,7 +44,7 @@ module rdm_chan_formal #(
     .sched        (sched),
     .coef         (coef),
     .out          (out),
-    .overflow     (overflow)
+    .overflow     (overflow.chan)
   );
 
   // RESET

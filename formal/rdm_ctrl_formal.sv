@@ -64,6 +64,10 @@ module rdm_ctrl_formal #(
   rdm_shadow_rd_if                shadow_pwr ();
   rdm_shadow_rd_if                shadow_tim ();
   rdm_shadow_rd_if                shadow_frm ();
+  rdm_overflow_if                 overflow ();
+
+  assign {overflow.out_flag, overflow.dec_flag, overflow.frm_flag, overflow.ddet_flag, overflow.tim_flag,
+          overflow.pwr_flag, overflow.chan_flag} = unit_overflow;
 
   assign sched.sample_valid = sample_valid;
   assign sched.overrun      = overrun;
@@ -130,7 +134,7 @@ module rdm_ctrl_formal #(
     .shadow_pwr   (shadow_pwr),
     .shadow_tim   (shadow_tim),
     .shadow_frm   (shadow_frm),
-    .unit_overflow(unit_overflow)
+    .overflow     (overflow)
   );
 
   // RESET

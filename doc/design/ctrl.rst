@@ -25,6 +25,9 @@ The register block talks to the rest of control only through
 and counter operations, admission candidate) and reads the channel status and
 the interrupt causes.
 
+The datapath units report queue overflows through ``rdm_overflow_if``, one
+flag from each unit, and any flag sets INTERNAL_OVERFLOW.
+
 APB access
 ----------
 

@@ -11,7 +11,7 @@ module rdm_chan
            rdm_sched_if.chan             sched,
            rdm_coef_if.ram               coef,
            rdm_chan_pwr_if.source        out,
-    output logic                         overflow
+           rdm_overflow_if.chan          overflow
 );
 
   // Worst case of the FIR queue: every channel's CIC output lands in one sweep and each costs a
@@ -214,6 +214,6 @@ module rdm_chan
   assign out_ready = out.ready;
 
   // OVERFLOW
-  assign overflow  = (push && queue_full) || out_overflow;
+  assign overflow.chan_flag = (push && queue_full) || out_overflow;
 
 endmodule

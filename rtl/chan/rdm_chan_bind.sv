@@ -27,5 +27,5 @@ bind rdm_chan rdm_chan_chk #(
     .out_hdr      (out_hdr),
     .out_i        (out_i),
     .out_q        (out_q),
-    .overflow     (overflow)
+    .overflow     (overflow.chan_flag)
 );

@@ -7,6 +7,7 @@ rtl/common/rdm_dec_out_if.sv
 rtl/common/rdm_dil_rd_if.sv
 rtl/common/rdm_frm_dec_if.sv
 rtl/common/rdm_frm_evt_if.sv
+rtl/common/rdm_overflow_if.sv
 rtl/common/rdm_out_ctl_if.sv
 rtl/common/rdm_park_if.sv
 rtl/common/rdm_pwr_tim_if.sv

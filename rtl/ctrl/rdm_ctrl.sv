@@ -27,7 +27,7 @@ module rdm_ctrl #(
   rdm_shadow_rd_if.server      shadow_pwr,
   rdm_shadow_rd_if.server      shadow_tim,
   rdm_shadow_rd_if.server      shadow_frm,
-  input  logic [6:0]           unit_overflow   // chan, pwr, tim, ddet, frm, dec, out
+  rdm_overflow_if.ctrl         overflow
 );
 
   import rdm_pkg::*;
@@ -208,8 +208,13 @@ module rdm_ctrl #(
   end
 
   // INTERRUPT CAUSES
+  logic unit_overflow;
+
+  assign unit_overflow = overflow.chan_flag || overflow.pwr_flag || overflow.tim_flag || overflow.ddet_flag ||
+                         overflow.frm_flag || overflow.dec_flag || overflow.out_flag;
+
   assign regs.drop_event     = outc.drop_valid;
   assign regs.overrun_event  = sched.overrun;
-  assign regs.internal_event = late_report || misorder || (count_overflow != '0) || (unit_overflow != '0);
+  assign regs.internal_event = late_report || misorder || (count_overflow != '0) || unit_overflow;
 
 endmodule

@@ -8,7 +8,7 @@ module rdm_ddet
   input  logic           rst_n,
   rdm_tim_ddet_if.sink   in,
   rdm_ddet_frm_if.source out,
-  output logic           overflow
+  rdm_overflow_if.ddet   overflow
 );
 
   localparam int unsigned CTX_ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -666,7 +666,7 @@ module rdm_ddet
   assign out.present = fifo_mem[fifo_rd_ptr].present;
 
   // Both queues are guarded by ready and credit, so these flag design faults only.
-  assign overflow = (fifo_push && (fifo_count == FIFO_CNT_W'(FIFO_DEPTH)) && !fifo_pop) ||
-                    (in.valid && in.ready && inq_count == INQ_CNT_W'(INQ_DEPTH));
+  assign overflow.ddet_flag = (fifo_push && (fifo_count == FIFO_CNT_W'(FIFO_DEPTH)) && !fifo_pop) ||
+                              (in.valid && in.ready && inq_count == INQ_CNT_W'(INQ_DEPTH));
 
 endmodule

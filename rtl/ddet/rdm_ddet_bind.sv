@@ -11,5 +11,5 @@ bind rdm_ddet rdm_ddet_chk u_rdm_ddet_chk (
   .out_soft_i (out.soft_i),
   .out_soft_q (out.soft_q),
   .out_present(out.present),
-  .overflow   (overflow)
+  .overflow   (overflow.ddet_flag)
 );

@@ -10,7 +10,7 @@ module rdm_dec
            rdm_frm_dec_if.sink   in,
            rdm_dil_rd_if.reader  dil,
            rdm_dec_out_if.source out,
-    output logic                 overflow
+           rdm_overflow_if.dec   overflow
 );
 
   // Jobs that can wait, from the worst case in the design note: a block of 256 steps takes at
@@ -158,9 +158,9 @@ module rdm_dec
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      overflow <= 1'b0;
+      overflow.dec_flag <= 1'b0;
     end else begin
-      overflow <= job_overflow || trace_overflow;
+      overflow.dec_flag <= job_overflow || trace_overflow;
     end
   end
 

@@ -14,7 +14,7 @@ module rdm_frm
            rdm_park_if.framer      park,
            rdm_frm_evt_if.framer   evt,
            rdm_shadow_rd_if.client shadow,
-    output logic                   overflow
+           rdm_overflow_if.frm     overflow
 );
 
   localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -352,7 +352,7 @@ module rdm_frm
       .pop_ready(out.ready),
       .pop_data (out_job),
       .count    (job_count),
-      .overflow (overflow)
+      .overflow (overflow.frm_flag)
   );
 
   assign out.hdr   = out_job.hdr;

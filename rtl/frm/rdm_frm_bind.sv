@@ -28,7 +28,7 @@ bind rdm_frm rdm_frm_chk #(
     .block_half (job.half),
     .block_ch   (job.hdr.ch[CH_IDX_W-1:0]),
     .job_count  (job_count),
-    .overflow   (overflow),
+    .overflow   (overflow.frm_flag),
     .marker_busy(marker_busy),
     .accept     (accept),
     .plan_valid (s2_valid),

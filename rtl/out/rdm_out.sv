@@ -12,7 +12,7 @@ module rdm_out #(
   output logic [rdm_pkg::TUSER_W-1:0]  m_axis_tuser,
   output logic                         m_axis_tlast,
   rdm_out_ctl_if.out                   ctl,
-  output logic                         overflow
+  rdm_overflow_if.out                  overflow
 );
 
   import rdm_pkg::*;
@@ -441,13 +441,13 @@ module rdm_out #(
       ctl.retire_valid <= 1'b0;
       ctl.drop_valid   <= 1'b0;
       ctl.close_valid  <= 1'b0;
-      overflow         <= 1'b0;
+      overflow.out_flag <= 1'b0;
     end else begin
       ctl.retire_valid <= s1_valid && !is_data;
       ctl.drop_valid   <= do_drop;
       ctl.close_valid  <= s1_valid && is_data && (s1_item == OITEM_CLOSE);
-      overflow         <= (s1_valid && is_data && alloc_miss && (s1_item == OITEM_OPEN || needs_page)) ||
-                          free_overflow || burst_overflow || drain_overflow;
+      overflow.out_flag <= (s1_valid && is_data && alloc_miss && (s1_item == OITEM_OPEN || needs_page)) ||
+                           free_overflow || burst_overflow || drain_overflow;
     end
     ctl.retire_ch   <= s1_ch;
     ctl.drop_ch     <= s1_ch;

@@ -15,7 +15,7 @@ bind rdm_out rdm_out_chk #(
   .m_axis_tdata (m_axis_tdata),
   .m_axis_tuser (m_axis_tuser),
   .m_axis_tlast (m_axis_tlast),
-  .overflow     (overflow),
+  .overflow     (overflow.out_flag),
   .s1_valid     (s1_valid),
   .s1_is_data   (is_data),
   .s1_item      (s1_item),

@@ -9,7 +9,7 @@ module rdm_pwr
   rdm_chan_pwr_if.sink    in,
   rdm_pwr_tim_if.source   out,
   rdm_shadow_rd_if.client shadow,
-  output logic            overflow
+  rdm_overflow_if.pwr     overflow
 );
 
   localparam int unsigned CTX_ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -381,6 +381,6 @@ module rdm_pwr
   assign out.level   = fifo_mem[fifo_rd_ptr].level;
 
   // Credits keep the queue from filling, so this only flags a design fault.
-  assign overflow = fifo_push && (fifo_count == FIFO_CNT_W'(FIFO_DEPTH)) && !fifo_pop;
+  assign overflow.pwr_flag = fifo_push && (fifo_count == FIFO_CNT_W'(FIFO_DEPTH)) && !fifo_pop;
 
 endmodule

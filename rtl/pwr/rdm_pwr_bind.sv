@@ -12,5 +12,5 @@ bind rdm_pwr rdm_pwr_chk u_rdm_pwr_chk (
   .shadow_gnt (shadow.gnt),
   .shadow_ch  (shadow.ch),
   .shadow_word(shadow.word),
-  .overflow   (overflow)
+  .overflow   (overflow.pwr_flag)
 );

@@ -11,7 +11,7 @@ module rdm_tim
            rdm_tim_ddet_if.source  out,
            rdm_burst_fb_if.timing  fb,
            rdm_shadow_rd_if.client shadow,
-    output logic                   overflow
+           rdm_overflow_if.tim     overflow
 );
 
   localparam int unsigned ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -515,7 +515,7 @@ module rdm_tim
   assign out.present = queue_head.present;
   assign out.level   = queue_head.level;
   assign out.track   = queue_head.track;
-  assign overflow    = queue_overflow;
+  assign overflow.tim_flag = queue_overflow;
 
   // S8: LOOP UPDATE AND WRITE BACK
   // The loop context goes to the RAM straight from the update, without a register, so that

@@ -32,5 +32,5 @@ bind rdm_tim rdm_tim_chk #(
     .load_wait    (load_state == LOAD_WAIT),
     .stage_valid  (stage_valid),
     .stage_ch     (stage_ch),
-    .overflow     (overflow)
+    .overflow     (overflow.tim_flag)
 );

@@ -64,14 +64,7 @@ module rdm_top
   rdm_shadow_rd_if                    shadow_pwr ();
   rdm_shadow_rd_if                    shadow_tim ();
   rdm_shadow_rd_if                    shadow_frm ();
-
-  logic chan_overflow;
-  logic pwr_overflow;
-  logic tim_overflow;
-  logic ddet_overflow;
-  logic frm_overflow;
-  logic dec_overflow;
-  logic out_overflow;
+  rdm_overflow_if                     overflow ();
 
   // CHANNELIZER
   rdm_chan #(
@@ -84,7 +77,7 @@ module rdm_top
     .sched        (sched.chan),
     .coef         (coef.ram),
     .out          (chan_pwr.source),
-    .overflow     (chan_overflow)
+    .overflow     (overflow.chan)
   );
 
   // POWER AND FADE DETECTOR
@@ -96,7 +89,7 @@ module rdm_top
     .in      (chan_pwr.sink),
     .out     (pwr_tim.source),
     .shadow  (shadow_pwr.client),
-    .overflow(pwr_overflow)
+    .overflow(overflow.pwr)
   );
 
   // TIMING RECOVERY
@@ -109,7 +102,7 @@ module rdm_top
     .out     (tim_ddet.source),
     .fb      (burst_fb.timing),
     .shadow  (shadow_tim.client),
-    .overflow(tim_overflow)
+    .overflow(overflow.tim)
   );
 
   // DOPPLER AND DIFFERENTIAL DETECTOR
@@ -120,7 +113,7 @@ module rdm_top
     .rst_n   (rst_n),
     .in      (tim_ddet.sink),
     .out     (ddet_frm.source),
-    .overflow(ddet_overflow)
+    .overflow(overflow.ddet)
   );
 
   // BURST FRAMER
@@ -136,7 +129,7 @@ module rdm_top
     .park    (park.framer),
     .evt     (frm_evt.framer),
     .shadow  (shadow_frm.client),
-    .overflow(frm_overflow)
+    .overflow(overflow.frm)
   );
 
   // TCM VITERBI DECODER
@@ -148,7 +141,7 @@ module rdm_top
     .in      (frm_dec.sink),
     .dil     (dil.reader),
     .out     (dec_out.source),
-    .overflow(dec_overflow)
+    .overflow(overflow.dec)
   );
 
   // OUTPUT
@@ -165,7 +158,7 @@ module rdm_top
     .m_axis_tuser (m_axis_tuser),
     .m_axis_tlast (m_axis_tlast),
     .ctl          (out_ctl.out),
-    .overflow     (out_overflow)
+    .overflow     (overflow.out)
   );
 
   // CONTROL
@@ -195,8 +188,7 @@ module rdm_top
     .shadow_pwr   (shadow_pwr.server),
     .shadow_tim   (shadow_tim.server),
     .shadow_frm   (shadow_frm.server),
-    .unit_overflow({out_overflow, dec_overflow, frm_overflow, ddet_overflow, tim_overflow,
-                    pwr_overflow, chan_overflow})
+    .overflow     (overflow.ctrl)
   );
 
 endmodule

@@ -45,6 +45,7 @@ module rdm_chan_wrap
   rdm_sched_if #(.NUM_CH(NUM_CH)) sched_link ();
   rdm_coef_if                     coef_link ();
   rdm_chan_pwr_if                 out_link ();
+  rdm_overflow_if                 overflow_link ();
 
   assign sched_sample_valid      = sched_link.sample_valid;
   assign sched_overrun           = sched_link.overrun;
@@ -86,7 +87,9 @@ module rdm_chan_wrap
     .sched        (sched_link.chan),
     .coef         (coef_link.ram),
     .out          (out_link.source),
-    .overflow     (overflow)
+    .overflow     (overflow_link.chan)
   );
+
+  assign overflow = overflow_link.chan_flag;
 
 endmodule

@@ -92,6 +92,7 @@ module rdm_ctrl_wrap
   rdm_shadow_rd_if                shadow_pwr ();
   rdm_shadow_rd_if                shadow_tim ();
   rdm_shadow_rd_if                shadow_frm ();
+  rdm_overflow_if                 overflow_link ();
 
   // SCHEDULE
   assign sched_link.sample_valid = sched_sample_valid;
@@ -139,6 +140,10 @@ module rdm_ctrl_wrap
     assign outc_link.held[c]    = outc_held[c];
   end
 
+  // OVERFLOW FLAGS
+  assign {overflow_link.out_flag, overflow_link.dec_flag, overflow_link.frm_flag, overflow_link.ddet_flag,
+          overflow_link.tim_flag, overflow_link.pwr_flag, overflow_link.chan_flag} = unit_overflow;
+
   // SHADOW READS
   assign shadow_pwr.req  = shadow_req[0];
   assign shadow_pwr.ch   = shadow_ch[0];
@@ -179,7 +184,7 @@ module rdm_ctrl_wrap
     .shadow_pwr   (shadow_pwr.server),
     .shadow_tim   (shadow_tim.server),
     .shadow_frm   (shadow_frm.server),
-    .unit_overflow(unit_overflow)
+    .overflow     (overflow_link.ctrl)
   );
 
 endmodule

@@ -32,6 +32,7 @@ module rdm_ddet_wrap
 
   rdm_tim_ddet_if in_link ();
   rdm_ddet_frm_if out_link ();
+  rdm_overflow_if overflow_link ();
 
   assign in_link.valid   = in_valid;
   assign in_link.hdr     = in_hdr;
@@ -58,7 +59,9 @@ module rdm_ddet_wrap
     .rst_n   (rst_n),
     .in      (in_link.sink),
     .out     (out_link.source),
-    .overflow(overflow)
+    .overflow(overflow_link.ddet)
   );
+
+  assign overflow = overflow_link.ddet_flag;
 
 endmodule

@@ -41,6 +41,7 @@ module rdm_dec_wrap
   rdm_frm_dec_if in_link ();
   rdm_dil_rd_if  dil_link ();
   rdm_dec_out_if out_link ();
+  rdm_overflow_if overflow_link ();
 
   assign in_link.valid = in_valid;
   assign in_link.hdr   = in_hdr;
@@ -75,7 +76,9 @@ module rdm_dec_wrap
     .in      (in_link.sink),
     .dil     (dil_link.reader),
     .out     (out_link.source),
-    .overflow(overflow)
+    .overflow(overflow_link.dec)
   );
+
+  assign overflow = overflow_link.dec_flag;
 
 endmodule

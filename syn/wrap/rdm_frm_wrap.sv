@@ -67,6 +67,7 @@ module rdm_frm_wrap
   rdm_park_if #(.NUM_CH(NUM_CH))     park_link ();
   rdm_frm_evt_if                     evt_link ();
   rdm_shadow_rd_if                   shadow_link ();
+  rdm_overflow_if                    overflow_link ();
 
   assign in_link.valid   = in_valid;
   assign in_link.hdr     = in_hdr;
@@ -125,7 +126,9 @@ module rdm_frm_wrap
     .park    (park_link.framer),
     .evt     (evt_link.framer),
     .shadow  (shadow_link.client),
-    .overflow(overflow)
+    .overflow(overflow_link.frm)
   );
+
+  assign overflow = overflow_link.frm_flag;
 
 endmodule

@@ -43,6 +43,7 @@ module rdm_out_wrap
 );
 
   rdm_dec_out_if in_link ();
+  rdm_overflow_if overflow_link ();
   rdm_out_ctl_if #(
     .NUM_CH    (NUM_CH),
     .PAGE_CNT_W(PAGE_CNT_W)
@@ -85,7 +86,9 @@ module rdm_out_wrap
     .m_axis_tuser (m_axis_tuser),
     .m_axis_tlast (m_axis_tlast),
     .ctl          (ctl_link.out),
-    .overflow     (overflow)
+    .overflow     (overflow_link.out)
   );
+
+  assign overflow = overflow_link.out_flag;
 
 endmodule

@@ -37,6 +37,7 @@ module rdm_pwr_wrap
   rdm_chan_pwr_if  in_link ();
   rdm_pwr_tim_if   out_link ();
   rdm_shadow_rd_if shadow_link ();
+  rdm_overflow_if  overflow_link ();
 
   assign in_link.valid = in_valid;
   assign in_link.hdr   = in_hdr;
@@ -67,7 +68,9 @@ module rdm_pwr_wrap
     .in      (in_link.sink),
     .out     (out_link.source),
     .shadow  (shadow_link.client),
-    .overflow(overflow)
+    .overflow(overflow_link.pwr)
   );
+
+  assign overflow = overflow_link.pwr_flag;
 
 endmodule

@@ -48,6 +48,7 @@ module rdm_tim_wrap
   rdm_tim_ddet_if                    out_link ();
   rdm_burst_fb_if #(.NUM_CH(NUM_CH)) fb_link ();
   rdm_shadow_rd_if                   shadow_link ();
+  rdm_overflow_if                    overflow_link ();
 
   assign in_link.valid   = in_valid;
   assign in_link.hdr     = in_hdr;
@@ -90,7 +91,9 @@ module rdm_tim_wrap
     .out     (out_link.source),
     .fb      (fb_link.timing),
     .shadow  (shadow_link.client),
-    .overflow(overflow)
+    .overflow(overflow_link.tim)
   );
+
+  assign overflow = overflow_link.tim_flag;
 
 endmodule

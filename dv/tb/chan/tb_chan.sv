@@ -14,6 +14,9 @@ module tb_chan;
   logic        s_axis_tvalid;
   logic [31:0] s_axis_tdata;
   logic        overflow;
+  rdm_overflow_if overflow_flags ();
+
+  assign overflow = overflow_flags.chan_flag;
 
   always #5 clk = ~clk;
 
@@ -31,7 +34,7 @@ module tb_chan;
       .sched        (sched),
       .coef         (coef),
       .out          (out),
-      .overflow     (overflow)
+      .overflow     (overflow_flags.chan)
   );
 
   // SCOREBOARD STATE

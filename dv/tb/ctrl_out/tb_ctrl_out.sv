@@ -37,14 +37,26 @@ module tb_ctrl_out;
   logic        pready;
   logic        pslverr;
   logic        irq;
-  logic [6:0]  unit_overflow = '0;
 
   logic        m_axis_tvalid;
   logic        m_axis_tready = 1'b0;
   logic [31:0] m_axis_tdata;
   logic [12:0] m_axis_tuser;
   logic        m_axis_tlast;
-  logic        out_overflow;
+
+  // Control sees the flags driven here, and the output unit drives its own set.
+  rdm_overflow_if unit_overflow ();
+  rdm_overflow_if out_overflow ();
+
+  initial begin
+    unit_overflow.chan_flag = 1'b0;
+    unit_overflow.pwr_flag  = 1'b0;
+    unit_overflow.tim_flag  = 1'b0;
+    unit_overflow.ddet_flag = 1'b0;
+    unit_overflow.frm_flag  = 1'b0;
+    unit_overflow.dec_flag  = 1'b0;
+    unit_overflow.out_flag  = 1'b0;
+  end
 
   // DESIGN
   rdm_ctrl #(
@@ -73,7 +85,7 @@ module tb_ctrl_out;
     .shadow_pwr   (shadow_pwr),
     .shadow_tim   (shadow_tim),
     .shadow_frm   (shadow_frm),
-    .unit_overflow(unit_overflow)
+    .overflow     (unit_overflow.ctrl)
   );
 
   rdm_out #(
@@ -89,7 +101,7 @@ module tb_ctrl_out;
     .m_axis_tuser (m_axis_tuser),
     .m_axis_tlast (m_axis_tlast),
     .ctl          (outc),
-    .overflow     (out_overflow)
+    .overflow     (out_overflow.out)
   );
 
   int unsigned errors = 0;

@@ -723,9 +723,9 @@ task automatic raise(int unsigned cause);
     end
     default: begin
       @(posedge clk);
-      #1 unit_overflow = 7'h40;
+      #1 unit_overflow.out_flag = 1'b1;
       @(posedge clk);
-      #1 unit_overflow = 7'h00;
+      #1 unit_overflow.out_flag = 1'b0;
     end
   endcase
   wait_cycles(2);

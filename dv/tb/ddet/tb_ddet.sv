@@ -16,6 +16,9 @@ module tb_ddet;
   rdm_tim_ddet_if in_if ();
   rdm_ddet_frm_if out_if ();
   logic           overflow;
+  rdm_overflow_if overflow_flags ();
+
+  assign overflow = overflow_flags.ddet_flag;
 
   rdm_ddet #(
     .NUM_CH(NUM_CH)
@@ -24,7 +27,7 @@ module tb_ddet;
     .rst_n   (rst_n),
     .in      (in_if),
     .out     (out_if),
-    .overflow(overflow)
+    .overflow(overflow_flags.ddet)
   );
 
   // RANDOM SOURCE

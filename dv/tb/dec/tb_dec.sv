@@ -19,6 +19,9 @@ module tb_dec;
   rdm_dil_rd_if dil_if ();
   rdm_dec_out_if out_if ();
   logic overflow;
+  rdm_overflow_if overflow_flags ();
+
+  assign overflow = overflow_flags.dec_flag;
 
   rdm_dec #(
       .NUM_CH(NUM_CH)
@@ -28,7 +31,7 @@ module tb_dec;
       .in      (in_if.sink),
       .dil     (dil_if.reader),
       .out     (out_if.source),
-      .overflow(overflow)
+      .overflow(overflow_flags.dec)
   );
 
   // RUN STATE

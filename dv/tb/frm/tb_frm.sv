@@ -22,6 +22,9 @@ module tb_frm;
   rdm_frm_evt_if evt ();
   rdm_shadow_rd_if shadow ();
   logic overflow;
+  rdm_overflow_if overflow_flags ();
+
+  assign overflow = overflow_flags.frm_flag;
 
   rdm_frm #(
     .NUM_CH(NUM_CH)
@@ -35,7 +38,7 @@ module tb_frm;
     .park    (park),
     .evt     (evt),
     .shadow  (shadow),
-    .overflow(overflow)
+    .overflow(overflow_flags.frm)
   );
 
   // TEST STATE

@@ -17,6 +17,9 @@ module tb_pwr;
   rdm_pwr_tim_if   out_if ();
   rdm_shadow_rd_if shadow_if ();
   logic            overflow;
+  rdm_overflow_if overflow_flags ();
+
+  assign overflow = overflow_flags.pwr_flag;
 
   rdm_pwr #(
     .NUM_CH(NUM_CH)
@@ -26,7 +29,7 @@ module tb_pwr;
     .in      (in_if),
     .out     (out_if),
     .shadow  (shadow_if),
-    .overflow(overflow)
+    .overflow(overflow_flags.pwr)
   );
 
   // RANDOM SOURCE

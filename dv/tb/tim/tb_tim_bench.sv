@@ -28,6 +28,9 @@ module tb_tim_bench #(
   rdm_burst_fb_if #(.NUM_CH(NUM_CH)) fb_if ();
   rdm_shadow_rd_if shadow_if ();
   logic overflow;
+  rdm_overflow_if overflow_flags ();
+
+  assign overflow = overflow_flags.tim_flag;
 
   rdm_tim #(
       .NUM_CH(NUM_CH)
@@ -38,7 +41,7 @@ module tb_tim_bench #(
       .out     (out_if),
       .fb      (fb_if),
       .shadow  (shadow_if),
-      .overflow(overflow)
+      .overflow(overflow_flags.tim)
   );
 
   // TESTBENCH STATE
