@@ -28,6 +28,11 @@ the interrupt causes.
 The datapath units report queue overflows through ``rdm_overflow_if``, one
 flag from each unit, and any flag sets INTERNAL_OVERFLOW.
 
+The register and shadow word layouts are packed structs in ``rdm_pkg``
+(``reg_*_t`` and ``sh_*_t``), with the field names of the interface
+document's register tables. Control, timing recovery and the framer take
+every field through them.
+
 APB access
 ----------
 

@@ -115,6 +115,82 @@ package rdm_pkg;
     AP_IN_FLIGHT   = 2'd3
   } apply_state_e;
 
+  // REGISTER AND SHADOW WORD LAYOUTS
+  localparam int unsigned REG_W = 32;  // APB and shadow word
+
+  typedef struct packed {
+    logic [21:0]     reserved_31_10;
+    logic            flush;
+    logic            commit;
+    logic [1:0]      reserved_7_6;
+    logic [CH_W-1:0] ch;
+  } reg_command_t;
+
+  typedef struct packed {
+    logic [15:0] pool_pages;
+    logic [7:0]  rate_budget;
+    logic [7:0]  channels;
+  } reg_build_t;
+
+  typedef struct packed {
+    logic [20:0]       reserved_31_11;
+    logic [BANK_W-1:0] bank;
+    logic              reserved_7;
+    rate_e             rate;
+    logic              enable;
+    logic [1:0]        reserved_3_2;
+    apply_state_e      state;
+  } reg_state_t;
+
+  typedef struct packed {
+    logic [5:0] reserved_31_26;
+    logic [9:0] held;
+    logic [5:0] reserved_15_10;
+    logic [9:0] quota;
+  } reg_quota_t;
+
+  typedef struct packed {
+    logic [24:0]       reserved_31_7;
+    logic [BANK_W-1:0] bank;
+    logic              reserved_3;
+    rate_e             rate;
+    logic              enable;
+  } sh_ctrl_t;
+
+  typedef struct packed {
+    logic [5:0] fade_step;
+    logic [9:0] n_max;
+    logic [7:0] n_track;
+    logic [4:0] reserved_7_3;
+    logic [2:0] acq_step;
+  } sh_timing_t;
+
+  typedef struct packed {
+    logic [9:0] reserved_31_22;
+    logic [5:0] max_blocks;
+    logic [2:0] reserved_15_13;
+    logic [4:0] cols;
+    logic [2:0] reserved_7_5;
+    logic [4:0] rows;
+  } sh_shape_t;
+
+  typedef struct packed {
+    logic [18:0] reserved_31_13;
+    logic [4:0]  sync_thr;
+    logic [1:0]  reserved_7_6;
+    logic [5:0]  sync_len;
+  } sh_sync_cfg_t;
+
+  typedef struct packed {
+    logic [11:0] fade_limit;
+    logic        reserved_19;
+    logic [2:0]  post_win;
+    logic [2:0]  reserved_15_13;
+    logic [4:0]  post_thr;
+    logic [1:0]  reserved_7_6;
+    logic [5:0]  post_len;
+  } sh_post_cfg_t;
+
   // INTERRUPT CAUSES
   localparam int unsigned IRQ_APPLY_DONE        = 0;
   localparam int unsigned IRQ_COMMIT_REFUSED    = 1;
@@ -134,6 +210,21 @@ package rdm_pkg;
     logic            start;
     logic [CH_W-1:0] ch;
   } tuser_t;
+
+  typedef struct packed {
+    logic [6:0]      reserved_31_25;
+    logic            dropped;
+    end_cause_e      cause;
+    logic [CH_W-1:0] ch;
+    logic [15:0]     bits;
+  } status_word_t;
+
+  // Page pool word: a payload word with its fade tag and quality
+  typedef struct packed {
+    logic [2:0]  quality;
+    logic        fade;
+    logic [31:0] data;
+  } pool_word_t;
 
   function automatic int unsigned rate_units(rate_e rate);
     case (rate)

@@ -87,6 +87,11 @@ module rdm_ctrl_apply #(
   logic [NUM_CH-1:0] prev_en;     // old set enabled, until the marker retires
   logic [BANK_W-1:0] prev_bank [NUM_CH];
   logic [NUM_CH-1:0] inject_here;
+  // verilator lint_off UNUSEDSIGNAL
+  sh_ctrl_t          ctrl_word;  // reserved bits are ignored
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ctrl_word = write_data;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
     logic              cmd_here;
@@ -94,7 +99,7 @@ module rdm_ctrl_apply #(
     logic              write_here;
     logic              fire;
     logic [WAIT_W-1:0] wait_samples;
-    logic [15:0]       commit_low;
+    logic [STAMP_W-1:0] commit_low;
 
     assign cmd_here        = cmd_valid && (cmd_ch == IDX_W'(ch));
     assign report_here     = report_taken && (report_ch == IDX_W'(ch));
@@ -140,7 +145,7 @@ module rdm_ctrl_apply #(
         // command
         if (cmd_here) begin
           pend_quota[ch]    <= cmd_quota;
-          commit_low        <= sample_count[15:0];
+          commit_low        <= sample_count[STAMP_W-1:0];
           flush_pending[ch] <= cmd_flush;
           wait_samples      <= '0;
           state[ch]         <= (cmd_flush || !active_en[ch]) ? AP_WAIT_INJECT : AP_WAIT_IDLE;
@@ -190,9 +195,9 @@ module rdm_ctrl_apply #(
 
         // shadow words
         if (ctrl_write && write_here) begin
-          pend_en[ch]    <= write_data[0];
-          pend_rate[ch]  <= rate_e'(write_data[2:1]);
-          pend_bank[ch]  <= write_data[6:4];
+          pend_en[ch]    <= ctrl_word.enable;
+          pend_rate[ch]  <= ctrl_word.rate;
+          pend_bank[ch]  <= ctrl_word.bank;
           bank_named[ch] <= 1'b1;
         end
         if (freq_write && write_here) begin
@@ -250,7 +255,7 @@ module rdm_ctrl_apply #(
   // the registers reset to zero and the RAM does not.
   logic [31:0]       restart_rdata;
   logic [31:0]       commit_rdata;
-  logic [15:0]       park_rdata;
+  logic [STAMP_W-1:0] park_rdata;
   logic [NUM_CH-1:0] restart_written;
   logic [NUM_CH-1:0] commit_written;
   logic [NUM_CH-1:0] park_written;
@@ -311,7 +316,7 @@ module rdm_ctrl_apply #(
 
   // A read that meets a write of the same channel returns the new value.
   logic [31:0] restart_bypass;
-  logic [15:0] park_bypass;
+  logic [STAMP_W-1:0] park_bypass;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -77,6 +77,21 @@ module rdm_ctrl_regs #(
   assign access = psel && penable && (apb_state == ST_IDLE);
 
   // ADDRESS DECODE
+  typedef struct packed {
+    logic [9:0] upper;
+    logic [3:0] word;
+    logic [1:0] byte_offset;
+  } global_addr_t;
+
+  typedef struct packed {
+    logic [2:0]      area;
+    logic [CH_W-1:0] ch;
+    logic [4:0]      word;
+    logic [1:0]      byte_offset;
+  } channel_addr_t;
+
+  localparam logic [2:0] CHANNEL_AREA = 3'b010;
+
   typedef enum logic [2:0] {
     AREA_NONE,
     AREA_GLOBAL,
@@ -85,6 +100,10 @@ module rdm_ctrl_regs #(
     AREA_CHANNEL
   } area_e;
 
+  // verilator lint_off UNUSEDSIGNAL
+  global_addr_t     global_addr;   // byte offsets are ignored
+  channel_addr_t    channel_addr;
+  // verilator lint_on UNUSEDSIGNAL
   area_e            area;
   logic [3:0]       global_word;
   logic [4:0]       channel_word;
@@ -93,20 +112,22 @@ module rdm_ctrl_regs #(
   logic [BANK_W-1:0] coef_bank;
   logic [5:0]       coef_tap;
 
-  assign global_word  = paddr[5:2];
-  assign channel_word = paddr[6:2];
-  assign channel_num  = paddr[12:7];
+  assign global_addr  = paddr;
+  assign channel_addr = paddr;
+  assign global_word  = global_addr.word;
+  assign channel_word = channel_addr.word;
+  assign channel_num  = channel_addr.ch;
   assign channel_idx  = channel_num[IDX_W-1:0];
   assign coef_bank    = paddr[10:8];
   assign coef_tap     = paddr[7:2];
 
   always_comb begin
     area = AREA_NONE;
-    if (paddr[15:6] == '0 && global_word <= REG_BUSY_HI) begin
+    if (global_addr.upper == '0 && global_word <= REG_BUSY_HI) begin
       area = AREA_GLOBAL;
     end else if (paddr[15:11] == 5'b00010) begin
       area = AREA_COEF;
-    end else if (paddr[15:13] == 3'b010 && 32'(channel_num) < NUM_CH) begin
+    end else if (channel_addr.area == CHANNEL_AREA && 32'(channel_num) < NUM_CH) begin
       if (channel_word < 5'(SHADOW_WORDS - 4)) begin
         area = AREA_SHADOW;
       end else if (channel_word >= CH_STATE && channel_word <= CH_FADES) begin
@@ -122,15 +143,19 @@ module rdm_ctrl_regs #(
   logic is_command;
   logic cmd_commit;
   logic cmd_flush;
-  logic [5:0] cmd_channel;
+  // verilator lint_off UNUSEDSIGNAL
+  reg_command_t command;  // reserved bits are ignored
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CH_W-1:0] cmd_channel;
   logic cmd_refused_now;
   logic is_counter;
 
   assign write_ok_strobe = (pstrb == 4'hF);
   assign is_command      = (area == AREA_GLOBAL) && (global_word == REG_COMMAND) && pwrite;
-  assign cmd_channel     = pwdata[5:0];
-  assign cmd_commit      = pwdata[8];
-  assign cmd_flush       = pwdata[9];
+  assign command         = pwdata;
+  assign cmd_channel     = command.ch;
+  assign cmd_commit      = command.commit;
+  assign cmd_flush       = command.flush;
   assign is_counter      = (area == AREA_CHANNEL) && (channel_word inside {CH_BURSTS, CH_FALSE_ALARM, CH_FADES});
 
   always_comb begin
@@ -251,7 +276,12 @@ module rdm_ctrl_regs #(
   assign coef.wdata = req_wdata[COEF_W-1:0];
 
   // SET CHECKS AND QUOTA
-  // Field positions follow the shadow register layout of the interface document.
+  // verilator lint_off UNUSEDSIGNAL
+  sh_timing_t   cmd_timing;  // the checks need the fields below only
+  sh_shape_t    cmd_shape;
+  sh_sync_cfg_t cmd_sync;
+  sh_post_cfg_t cmd_post;
+  // verilator lint_on UNUSEDSIGNAL
   logic [4:0]  rows;
   logic [4:0]  cols;
   logic [5:0]  max_blocks;
@@ -273,17 +303,21 @@ module rdm_ctrl_regs #(
 
   assign cand_enable = core.pend_en[req_ch];
   assign cand_rate   = core.pend_rate[req_ch];
-  assign rows        = cmd_words[3][4:0];
-  assign cols        = cmd_words[3][12:8];
-  assign max_blocks  = cmd_words[3][21:16];
-  assign sync_len    = cmd_words[4][5:0];
-  assign post_len    = cmd_words[5][5:0];
-  assign post_win    = cmd_words[5][18:16];
-  assign fade_limit  = cmd_words[5][31:20];
-  assign acq_step    = cmd_words[2][2:0];
-  assign n_track     = cmd_words[2][15:8];
-  assign n_max       = cmd_words[2][25:16];
-  assign fade_step   = cmd_words[2][31:26];
+  assign cmd_timing  = cmd_words[SH_TIMING-SH_DET_THR];
+  assign cmd_shape   = cmd_words[SH_SHAPE-SH_DET_THR];
+  assign cmd_sync    = cmd_words[SH_SYNC_CFG-SH_DET_THR];
+  assign cmd_post    = cmd_words[SH_POST_CFG-SH_DET_THR];
+  assign rows        = cmd_shape.rows;
+  assign cols        = cmd_shape.cols;
+  assign max_blocks  = cmd_shape.max_blocks;
+  assign sync_len    = cmd_sync.sync_len;
+  assign post_len    = cmd_post.post_len;
+  assign post_win    = cmd_post.post_win;
+  assign fade_limit  = cmd_post.fade_limit;
+  assign acq_step    = cmd_timing.acq_step;
+  assign n_track     = cmd_timing.n_track;
+  assign n_max       = cmd_timing.n_max;
+  assign fade_step   = cmd_timing.fade_step;
 
   always_ff @(posedge clk) begin
     if (apb_state == ST_CMD_SHAPE) begin
@@ -480,8 +514,8 @@ module rdm_ctrl_regs #(
   assign prdata  = pready ? done_rdata : '0;
 
   // REGISTER READ DATA
-  logic [NUM_CH-1:0] busy;
-  logic [63:0]       busy_wide;
+  logic [NUM_CH-1:0]     busy;
+  logic [1:0][REG_W-1:0] busy_words;  // APPLY_BUSY_LO, APPLY_BUSY_HI
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -489,15 +523,29 @@ module rdm_ctrl_regs #(
     end
   end
 
-  assign busy_wide = 64'(busy);
+  assign busy_words = (2 * REG_W)'(busy);
 
   function automatic logic [31:0] register_value();
     logic [31:0] value;
-    value = '0;
+    reg_build_t  build;
+    reg_state_t  status;
+    reg_quota_t  quota;
+    value              = '0;
+    build.pool_pages   = 16'(POOL_PAGES);
+    build.rate_budget  = 8'(RATE_BUDGET);
+    build.channels     = 8'(NUM_CH);
+    status             = '0;
+    status.bank        = core.active_bank[channel_idx];
+    status.rate        = core.active_rate[channel_idx];
+    status.enable      = core.active_en[channel_idx];
+    status.state       = core.state[channel_idx];
+    quota              = '0;
+    quota.held         = core.held[channel_idx];
+    quota.quota        = core.active_quota[channel_idx];
     if (area == AREA_GLOBAL) begin
       case (global_word)
         REG_ID:         value = BLOCK_ID;
-        REG_BUILD:      value = {16'(POOL_PAGES), 8'(RATE_BUDGET), 8'(NUM_CH)};
+        REG_BUILD:      value = build;
         REG_IRQ_STATUS: value = 32'(irq_status);
         REG_IRQ_ENABLE: value = 32'(irq_enable);
         REG_SAMPLES:    value = core.sample_count;
@@ -505,15 +553,14 @@ module rdm_ctrl_regs #(
         REG_PAGES_USED: value = 32'(core.pages_used);
         REG_DROPS:      value = drop_count;
         REG_OVERRUNS:   value = overrun_count;
-        REG_BUSY_LO:    value = busy_wide[31:0];
-        REG_BUSY_HI:    value = busy_wide[63:32];
+        REG_BUSY_LO:    value = busy_words[0];
+        REG_BUSY_HI:    value = busy_words[1];
         default:        value = '0;
       endcase
     end else if (channel_word == CH_STATE) begin
-      value = {21'd0, core.active_bank[channel_idx], 1'b0, core.active_rate[channel_idx], core.active_en[channel_idx],
-               2'd0, core.state[channel_idx]};
+      value = status;
     end else if (channel_word == CH_QUOTA) begin
-      value = {6'd0, core.held[channel_idx], 6'd0, core.active_quota[channel_idx]};
+      value = quota;
     end
     return value;
   endfunction

@@ -48,28 +48,39 @@ module rdm_frm_load
   end
 
   // FIELDS
+  // Words arrive in request order, SH_SHAPE first.
+  // verilator lint_off UNUSEDSIGNAL
+  sh_shape_t    shape_word;  // reserved bits are ignored
+  sh_sync_cfg_t sync_word;
+  sh_post_cfg_t post_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign shape_word = shadow.rdata;
+  assign sync_word  = shadow.rdata;
+  assign post_word  = shadow.rdata;
+
   always_ff @(posedge clk) begin
     if (shadow.rvalid) begin
       case (received)
-        3'd0: begin
-          cfg.rows       <= shadow.rdata[4:0];
-          cfg.cols       <= shadow.rdata[12:8];
-          cfg.max_blocks <= shadow.rdata[21:16];
+        WORD_COUNT_W'(SH_SHAPE - SH_SHAPE): begin
+          cfg.rows       <= shape_word.rows;
+          cfg.cols       <= shape_word.cols;
+          cfg.max_blocks <= shape_word.max_blocks;
         end
-        3'd1: begin
-          cfg.sync_len <= shadow.rdata[5:0];
-          cfg.sync_thr <= shadow.rdata[12:8];
+        WORD_COUNT_W'(SH_SYNC_CFG - SH_SHAPE): begin
+          cfg.sync_len <= sync_word.sync_len;
+          cfg.sync_thr <= sync_word.sync_thr;
         end
-        3'd2: begin
-          cfg.post_len   <= shadow.rdata[5:0];
-          cfg.post_thr   <= shadow.rdata[12:8];
-          cfg.post_win   <= shadow.rdata[18:16];
-          cfg.fade_limit <= shadow.rdata[31:20];
+        WORD_COUNT_W'(SH_POST_CFG - SH_SHAPE): begin
+          cfg.post_len   <= post_word.post_len;
+          cfg.post_thr   <= post_word.post_thr;
+          cfg.post_win   <= post_word.post_win;
+          cfg.fade_limit <= post_word.fade_limit;
         end
-        3'd3:    cfg.sync_pattern[31:0] <= shadow.rdata;
-        3'd4:    cfg.sync_pattern[63:32] <= shadow.rdata;
-        3'd5:    cfg.post_pattern[31:0] <= shadow.rdata;
-        default: cfg.post_pattern[63:32] <= shadow.rdata;
+        WORD_COUNT_W'(SH_SYNC_LO - SH_SHAPE): cfg.sync_pattern[0+:REG_W] <= shadow.rdata;
+        WORD_COUNT_W'(SH_SYNC_HI - SH_SHAPE): cfg.sync_pattern[REG_W+:REG_W] <= shadow.rdata;
+        WORD_COUNT_W'(SH_POST_LO - SH_SHAPE): cfg.post_pattern[0+:REG_W] <= shadow.rdata;
+        default:                              cfg.post_pattern[REG_W+:REG_W] <= shadow.rdata;
       endcase
     end
   end

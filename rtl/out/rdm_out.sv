@@ -19,12 +19,18 @@ module rdm_out #(
 
   localparam int unsigned PAGES       = POOL_WORDS / PAGE_WORDS;
   localparam int unsigned PAGE_W      = $clog2(PAGES);
-  localparam int unsigned POOL_AW     = PAGE_W + 4;
-  localparam int unsigned POOL_W      = 36;  // data, fade, quality
+  localparam int unsigned OFFSET_W    = $clog2(PAGE_WORDS);
+  localparam int unsigned POOL_AW     = PAGE_W + OFFSET_W;
+  localparam int unsigned POOL_W      = $bits(pool_word_t);
   localparam int unsigned PAGE_CNT_W  = 10;
   localparam int unsigned CACHE_DEPTH = NUM_CH + 4;
   localparam int unsigned BURST_W     = CH_W + PAGE_W + 19;
   localparam int unsigned IDX_W       = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  // Fields of the payload bit count: the symbol within its word and the word within its page
+  localparam int unsigned SYMBOL_LSB  = 1;
+  localparam int unsigned SYMBOL_W    = 4;
+  localparam int unsigned WORD_LSB    = SYMBOL_LSB + SYMBOL_W;
 
   // CONTEXT AND QUEUE ENTRY
   typedef struct packed {
@@ -149,7 +155,7 @@ module rdm_out #(
 
   logic                  pool_we;
   logic [POOL_AW-1:0]    pool_waddr;
-  logic [POOL_W-1:0]     pool_wdata;
+  pool_word_t            pool_wdata;
   logic                  pool_read;
   logic [POOL_AW-1:0]    pool_raddr;
   logic [POOL_W-1:0]     pool_rdata;
@@ -179,8 +185,8 @@ module rdm_out #(
   assign st_drop    = burst_drop[s1_idx];
   assign held_ch    = held[s1_idx];
   assign quota_ch   = ctl.quota[s1_idx];
-  assign symbol     = ctx.bits[4:1];
-  assign word_offset = 4'd1 + ctx.bits[8:5];
+  assign symbol     = ctx.bits[SYMBOL_LSB+:SYMBOL_W];
+  assign word_offset = 4'd1 + ctx.bits[WORD_LSB+:OFFSET_W];
   assign can_take   = (held_ch < quota_ch) && alloc_valid;
   assign alloc_miss = (held_ch < quota_ch) && !alloc_valid;
 
@@ -260,7 +266,11 @@ module rdm_out #(
   end
 
   assign pool_waddr = {needs_page ? alloc_page : ctx.page, word_offset};
-  assign pool_wdata = {packed_ctx.quality, packed_ctx.fade, packed_ctx.data};
+  always_comb begin
+    pool_wdata.quality = packed_ctx.quality;
+    pool_wdata.fade    = packed_ctx.fade;
+    pool_wdata.data    = packed_ctx.data;
+  end
 
   always_comb begin
     burst_entry         = '0;

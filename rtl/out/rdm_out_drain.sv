@@ -2,8 +2,9 @@
 module rdm_out_drain #(
   parameter int unsigned PAGES    = 512,
   localparam int unsigned PAGE_W  = $clog2(PAGES),
-  localparam int unsigned POOL_AW = PAGE_W + 4,
-  localparam int unsigned POOL_W  = 36,
+  localparam int unsigned OFFSET_W = $clog2(rdm_pkg::PAGE_WORDS),
+  localparam int unsigned POOL_AW = PAGE_W + OFFSET_W,
+  localparam int unsigned POOL_W  = $bits(rdm_pkg::pool_word_t),
   localparam int unsigned BURST_W = rdm_pkg::CH_W + PAGE_W + 19
 ) (
   input  logic                              clk,
@@ -102,7 +103,7 @@ module rdm_out_drain #(
   logic                  frees_page;
   logic                  more_pages;
   logic [PAGE_W-1:0]     page_now;
-  logic [3:0]            offset;
+  logic [OFFSET_W-1:0]   offset;
   logic [OUT_CNT_W-1:0]  out_count;
   logic [1:0]            in_flight;
   pending_t              pend1;
@@ -110,13 +111,13 @@ module rdm_out_drain #(
   logic                  pend1_valid;
   logic                  pend2_valid;
 
-  assign offset     = word_idx[3:0];
+  assign offset     = word_idx[OFFSET_W-1:0];
   assign is_status  = (word_idx == '0);
   assign is_last    = (word_idx == word_last);
-  assign new_page   = !is_status && (offset == 4'd0);
+  assign new_page   = !is_status && (offset == '0);
   assign page_now   = new_page ? page_next : page;
-  assign frees_page = is_last || (offset == 4'd15);
-  assign more_pages = (word_last[WORD_IDX_W-1:4] != word_idx[WORD_IDX_W-1:4]);
+  assign frees_page = is_last || (offset == OFFSET_W'(PAGE_WORDS - 1));
+  assign more_pages = (word_last[WORD_IDX_W-1:OFFSET_W] != word_idx[WORD_IDX_W-1:OFFSET_W]);
   assign in_flight  = 2'(pend1_valid) + 2'(pend2_valid);
   assign credit     = (32'(out_count) + 32'(in_flight)) < OUT_LIMIT;
 
@@ -196,7 +197,16 @@ module rdm_out_drain #(
 
   // READ PIPELINE
   // Status words travel beside the two-cycle pool read so that words stay in order.
-  pending_t issued;
+  pending_t     issued;
+  status_word_t status_word;
+
+  always_comb begin
+    status_word         = '0;
+    status_word.dropped = cur_dropped;
+    status_word.cause   = cur_cause;
+    status_word.ch      = cur_ch;
+    status_word.bits    = cur_bits;
+  end
 
   always_comb begin
     issued                = '0;
@@ -206,7 +216,7 @@ module rdm_out_drain #(
     issued.word.user.start = is_status;
     issued.word.user.last = is_last;
     issued.word.user.truncated = (cur_cause == END_TRUNCATED);
-    issued.word.data      = {7'd0, cur_dropped, cur_cause, cur_ch, cur_bits};
+    issued.word.data      = status_word;
   end
 
   always_ff @(posedge clk) begin
@@ -224,14 +234,17 @@ module rdm_out_drain #(
     pend2 <= pend1;
   end
 
-  out_word_t arrived;
+  out_word_t  arrived;
+  pool_word_t pool_word;
+
+  assign pool_word = pool_rdata;
 
   always_comb begin
     arrived = pend2.word;
     if (!pend2.status) begin
-      arrived.data         = pool_rdata[31:0];
-      arrived.user.fade    = pool_rdata[32];
-      arrived.user.quality = pool_rdata[35:33];
+      arrived.data         = pool_word.data;
+      arrived.user.fade    = pool_word.fade;
+      arrived.user.quality = pool_word.quality;
     end
   end
 

@@ -302,14 +302,14 @@ module rdm_tim
   logic signed [ISI_W-1:0] s6_xm_q;
   logic signed [ISI_W-1:0] s6_xp_i;
   logic signed [ISI_W-1:0] s6_xp_q;
-  logic        [      2:0] s2_mu;
+  logic        [ MU_W-1:0] s2_mu;
 
   assign xm_a  = s2_hist.hist[4];
   assign xm_b  = s2_hist.hist[3];
   assign xm_c  = s2_hist.hist[2];
   assign xm_d  = s2_hist.hist[1];
   assign xp_d  = s2_x;
-  assign s2_mu = s2_loop.tau[2:0];
+  assign s2_mu = s2_loop.tau[MU_W-1:0];
 
   rdm_tim_farrow u_farrow_xm_i (
       .clk   (clk),

@@ -82,7 +82,7 @@ module rdm_tim_loop
   // NEXT POSITION
   logic [SPAN_W-1:0] span;
 
-  assign span = SPAN_W'(ctx.tau[2:0]) + SPAN_W'(SYMBOL_EIGHTHS) + SPAN_W'(step);
+  assign span = SPAN_W'(ctx.tau[MU_W-1:0]) + SPAN_W'(SYMBOL_EIGHTHS) + SPAN_W'(step);
 
   always_comb begin
     ctx_next = ctx;

@@ -15,6 +15,7 @@ package rdm_tim_pkg;
   localparam int unsigned ACQ_W = 3;
   localparam int unsigned SYMCNT_W = 8;  // symbol count, same wrap as the framer's count
   localparam int unsigned HISTORY_W = 8;  // burst states exported by the framer
+  localparam int unsigned MU_W = 3;  // tau mod 8, the position within a sample
 
   // RESTART VALUES
   localparam int unsigned START_SKIP = 7;  // pos = 32 puts symbol 0 at sample 7
@@ -75,13 +76,13 @@ package rdm_tim_pkg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic tim_cfg_t timing_cfg(
-      logic [31:0] word
+      sh_timing_t word
   );  // unnamed bits of SH_TIMING are ignored
     tim_cfg_t cfg;
-    cfg.acq_step  = word[2:0];
-    cfg.n_track   = word[15:8];
-    cfg.n_max     = word[25:16];
-    cfg.fade_step = word[31:26];
+    cfg.acq_step  = word.acq_step;
+    cfg.n_track   = word.n_track;
+    cfg.n_max     = word.n_max;
+    cfg.fade_step = word.fade_step;
     return cfg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
