@@ -18,10 +18,10 @@ stage  work
 S0     accept, interlock, read of both context RAMs
 S1     item register, I² and Q² (one multiplier pair)
 S2     registered context, history write back, emission test, framer
-       feedback test, Farrow coefficients
-S3     (I² + Q²) >> 2 registered, steps of W and P, Horner step 1
-S4     W and P updated, Horner step 2
-S5     E and vote gate reduced to carry-save pairs, Horner step 3 and
+       feedback test, Farrow coefficients and powers of mu
+S3     (I² + Q²) >> 2 registered, steps of W and P, Farrow products
+S4     W and P updated, Farrow partial sums
+S5     E and vote gate reduced to carry-save pairs, Farrow total and
        rounding
 S6     low halves of E and the gate, output queue push
 S7     high halves, vote
@@ -58,8 +58,16 @@ The gate is closed when the gate sum is −2 or less.
 The two ISI-free points come from the five previous samples in the history and
 the current one. With x(n) the current sample, x− uses x(n−5) to x(n−2) and x+
 uses x(n−3) to x(n). The four interpolators (I and Q of each point) share the
-fraction mu = ``tau`` mod 8. The multiplies by mu are three-term shift-and-add
-sums.
+fraction mu = ``tau`` mod 8.
+
+Each interpolator evaluates the specification's Horner form expanded in
+powers of mu, 3072·b + 64·mu·C1 + 8·mu²·C2 + mu³·C3, so that every product
+is registered before it is added. Every term is exact in integers, so the
+total is the Horner total bit for bit. S2 registers C1 to C3 together with
+mu² and mu³, which come from an eight-entry table. S3 registers the three
+products, of 3, 6 and 9 bits of mu, and 3072·b with the rounding constant.
+S4 adds them in two pairs, and S5 adds the pairs and shifts, so the points
+are ready in S6 where the symbol is pushed.
 
 COS and SIN come from one quarter-wave table of nine hand-written entries,
 round(4096·cos(2πr/32)) for r = 0 to 8, with SIN[t] = COS[t − 8]. The
