@@ -52,14 +52,17 @@ output queue       8 × 46                  words for the stream
 
 The pool has one port. Writes from the input pipeline take it first and the
 drain reads in the other cycles. The link RAM has one write and one read port
-with the same priority.
+with the same priority. The pool, the link RAM and the burst queue RAM all
+register their read data before any logic uses it, so a read of each takes
+two cycles.
 
 Free pages form one linked list through the link RAM. After reset the pages
 are handed out from a counter, so nothing depends on RAM contents. A dropped
 burst is spliced onto the tail as a whole chain, and a drained page is
-appended on its own. The head is followed at one page every two cycles,
-because the link read data is registered before it becomes the next read
-address, and a cache of ready pages hides this.
+appended on its own. The head is followed at one page every two cycles. The
+registered link data becomes the next read address in the cycle it arrives,
+and is kept as the head after that. A cache of ready pages hides the refill
+latency.
 
 The cache depth of NUM_CH + 4 comes from the allocation rate. A channel takes
 at most two pages on two consecutive items of its own (a CLOSE whose padded
@@ -69,7 +72,12 @@ window the allocations can therefore exceed the refill by at most NUM_CH, and
 four more entries cover the refill latency.
 
 The burst queue never holds more bursts than the pool has pages, because
-every queued burst holds at least its first page.
+every queued burst holds at least its first page. Its output stage has three
+entries, one more than the read latency, and a push goes straight into the
+stage while the RAM holds nothing, even past a read still in flight, which
+lands in an older entry. A burst is therefore at the head in the cycle after
+its push when nothing is ahead of it, and the next one follows in the cycle
+after a pop, as in a queue of registers.
 
 Drain
 -----
@@ -77,7 +85,10 @@ Drain
 The drain takes the oldest queued burst, sends its status word and then reads
 its payload words page by page. It reads the link of the current page while
 it is still on that page, and a page is released only after its link has been
-read, because the free list rewrites the link of its tail page. A page goes
+read, because the free list rewrites the link of its tail page. The link is
+asked for in the cycle after the drain enters a page and is needed for its
+last word, at least 14 cycles later, so the two-cycle link read never holds
+the drain. A page goes
 back to the free list, and the channel's held count drops, when its last word
 is read. Reads are issued only while the output queue and the two-cycle pool
 read together hold fewer than eight words, so the queue never overflows and

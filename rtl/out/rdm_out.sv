@@ -377,8 +377,9 @@ module rdm_out #(
   // verilator lint_on UNUSEDSIGNAL
 
   rdm_out_fifo #(
-    .DEPTH(PAGES),
-    .WIDTH(BURST_W)
+    .DEPTH  (PAGES),
+    .WIDTH  (BURST_W),
+    .OUT_REG(1'b1)
   ) u_burst_queue (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -1,7 +1,8 @@
-// Show-ahead queue on a two-port RAM with a two-entry output stage.
+// Show-ahead queue on a two-port RAM with an output stage one slot deeper than the read latency.
 module rdm_out_fifo #(
   parameter int unsigned DEPTH = 16,
   parameter int unsigned WIDTH = 8,
+  parameter bit OUT_REG = 1'b0,  // register the RAM output, one more cycle of read latency
   localparam int unsigned COUNT_W = $clog2(DEPTH + 4)
 ) (
   input  logic               clk,
@@ -15,32 +16,41 @@ module rdm_out_fifo #(
   output logic               overflow
 );
 
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned LATENCY = OUT_REG ? 2 : 1;
+  localparam int unsigned SLOTS   = LATENCY + 1;
 
   // STATE
+  // The output stage holds the oldest words in age order. A slot is taken when its word is
+  // pushed straight in or when its RAM read is issued, and is ready once the word is there.
   logic [COUNT_W-1:0] mem_count;
   logic [ADDR_W-1:0]  wr_ptr;
   logic [ADDR_W-1:0]  rd_ptr;
-  logic               rd_inflight;
-  logic [1:0]         stage_count;
-  logic [WIDTH-1:0]   stage0;
-  logic [WIDTH-1:0]   stage1;
+  logic [LATENCY-1:0] rd_pipe;        // reads in flight, the oldest in the top bit
+  logic [1:0]         stage_count;    // slots taken
+  logic [SLOTS-1:0]   ready;
+  logic [WIDTH-1:0]   slot [SLOTS];
   logic [WIDTH-1:0]   ram_rdata;
 
   logic               do_pop;
   logic               direct;
   logic               ram_push;
   logic               rd_issue;
+  logic               ram_arrive;
   logic [1:0]         after_pop;
-  logic [1:0]         stage_next;
 
   // FLOW
-  assign do_pop     = pop && (stage_count != 2'd0);
+  // Words in the RAM are younger than every word in the stage, so a push goes straight to the
+  // stage only while the RAM is empty, and a read takes the next free slot. With the output
+  // register a push may also pass a read in flight, which lands in an older slot, because the
+  // word would otherwise miss its cycle at the head. Without it a push waits behind the read,
+  // so that one word at most lands in a cycle.
+  assign do_pop     = pop && ready[0];
   assign after_pop  = stage_count - 2'(do_pop);
-  assign direct     = push && (mem_count == '0) && !rd_inflight && (after_pop != 2'd2);
+  assign ram_arrive = rd_pipe[LATENCY-1];
+  assign direct     = push && (mem_count == '0) && (OUT_REG || rd_pipe == '0) && (after_pop < 2'(SLOTS));
   assign ram_push   = push && !direct;
-  assign stage_next = after_pop + 2'(rd_inflight) + 2'(direct);
-  assign rd_issue   = (mem_count != '0) && (stage_next < 2'd2);
+  assign rd_issue   = (mem_count != '0) && (after_pop < 2'(SLOTS));
   assign overflow   = ram_push && (mem_count == COUNT_W'(DEPTH));
 
   function automatic logic [ADDR_W-1:0] next_ptr(logic [ADDR_W-1:0] ptr);
@@ -52,12 +62,12 @@ module rdm_out_fifo #(
       mem_count   <= '0;
       wr_ptr      <= '0;
       rd_ptr      <= '0;
-      rd_inflight <= 1'b0;
+      rd_pipe     <= '0;
       stage_count <= 2'd0;
     end else begin
       mem_count   <= mem_count + COUNT_W'(ram_push && !overflow) - COUNT_W'(rd_issue);
-      rd_inflight <= rd_issue;
-      stage_count <= stage_next;
+      rd_pipe     <= LATENCY'({rd_pipe, rd_issue});
+      stage_count <= after_pop + 2'(direct) + 2'(rd_issue);
       if (ram_push && !overflow) begin
         wr_ptr <= next_ptr(wr_ptr);
       end
@@ -68,35 +78,62 @@ module rdm_out_fifo #(
   end
 
   // OUTPUT STAGE
-  logic             arrive;
-  logic [WIDTH-1:0] arrive_data;
+  // A read lands in the oldest slot still waiting, because reads return in issue order.
+  logic [SLOTS-1:0] waiting;
+  logic [SLOTS-1:0] land;
+  logic [SLOTS-1:0] ready_next;
+  logic [WIDTH-1:0] slot_next [SLOTS];
 
-  assign arrive      = rd_inflight || direct;
-  assign arrive_data = rd_inflight ? ram_rdata : push_data;
+  always_comb begin
+    for (int index = 0; index < SLOTS; index++) begin
+      waiting[index] = (2'(index) < stage_count) && !ready[index];
+    end
+    land = waiting & ~(waiting - 1'b1);
+  end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    for (int index = 0; index < SLOTS; index++) begin
+      ready_next[index] = ready[index] || (ram_arrive && land[index]);
+      slot_next[index]  = (ram_arrive && land[index]) ? ram_rdata : slot[index];
+    end
     if (do_pop) begin
-      stage0 <= (stage_count == 2'd2) ? stage1 : arrive_data;
-      if (stage_count == 2'd2 && arrive) begin
-        stage1 <= arrive_data;
+      for (int index = 0; index < SLOTS - 1; index++) begin
+        ready_next[index] = ready_next[index+1];
+        slot_next[index]  = slot_next[index+1];
       end
-    end else if (arrive) begin
-      if (stage_count == 2'd0) begin
-        stage0 <= arrive_data;
-      end else begin
-        stage1 <= arrive_data;
+      ready_next[SLOTS-1] = 1'b0;
+    end
+    for (int index = 0; index < SLOTS; index++) begin
+      if (2'(index) == after_pop) begin
+        ready_next[index] = direct;
+        if (direct) begin
+          slot_next[index] = push_data;
+        end
       end
     end
   end
 
-  assign out_valid = (stage_count != 2'd0);
-  assign out_data  = stage0;
-  assign count     = mem_count + COUNT_W'(rd_inflight) + COUNT_W'(stage_count);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready <= '0;
+    end else begin
+      ready <= ready_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot <= slot_next;
+  end
+
+  assign out_valid = ready[0];
+  assign out_data  = slot[0];
+  assign count     = mem_count + COUNT_W'(stage_count);
 
   // STORAGE
   rdm_ram_2p #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .DEPTH  (DEPTH),
+    .WIDTH  (WIDTH),
+    .OUT_REG(OUT_REG)
   ) u_ram (
     .clk    (clk),
     .wr_en  (ram_push && !overflow),

@@ -47,7 +47,9 @@ module rdm_out_free #(
   logic [PAGE_W-1:0] list_head;
   logic [PAGE_W-1:0] list_tail;
   logic [PAGE_W:0]   list_count;
-  logic              chase;         // link[head] read in flight, head not yet known
+  logic              chase;         // link[head] read issued last cycle, head not yet known
+  logic              head_arrive;   // link[head] on the registered read data
+  logic [PAGE_W-1:0] head;
 
   logic              link_wr_en;
   logic [PAGE_W-1:0] link_wr_addr;
@@ -68,7 +70,7 @@ module rdm_out_free #(
   assign from_list  = (cache_count < CACHE_CNT_W'(CACHE_DEPTH)) && !from_fresh && !chase &&
                       (list_count != '0);
   assign cache_push = from_fresh || from_list;
-  assign cache_data = from_fresh ? fresh[PAGE_W-1:0] : list_head;
+  assign cache_data = from_fresh ? fresh[PAGE_W-1:0] : head;
 
   rdm_out_fifo #(
     .DEPTH(CACHE_DEPTH),
@@ -103,24 +105,30 @@ module rdm_out_free #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fresh      <= '0;
-      list_count <= '0;
-      chase      <= 1'b0;
+      fresh       <= '0;
+      list_count  <= '0;
+      chase       <= 1'b0;
+      head_arrive <= 1'b0;
     end else begin
       if (from_fresh) begin
         fresh <= fresh + 1'b1;
       end
-      list_count <= (PAGE_W + 1)'(32'(count_after_pop) + (append ? append_pages : 32'd0));
-      chase      <= chase_start;
+      list_count  <= (PAGE_W + 1)'(32'(count_after_pop) + (append ? append_pages : 32'd0));
+      chase       <= chase_start;
+      head_arrive <= chase;
     end
   end
 
-  // The head comes from the link read, or from the appended chain when the
-  // list runs empty in the same cycle.
+  // The link RAM output is registered, so a link read takes two cycles. The head is taken
+  // from the read data in the cycle it arrives, which keeps the list at one page every
+  // two cycles, and is held in list_head after that. An appended chain becomes the head
+  // when the list runs empty in the same cycle.
+  assign head = head_arrive ? link_rd_data : list_head;
+
   always_ff @(posedge clk) begin
     if (append && count_after_pop == '0) begin
       list_head <= append_first;
-    end else if (chase) begin
+    end else if (head_arrive) begin
       list_head <= link_rd_data;
     end
     if (append) begin
@@ -143,25 +151,26 @@ module rdm_out_free #(
   end
 
   assign link_rd_en   = chase_start || next_req;
-  assign link_rd_addr = chase_start ? list_head : next_page;
+  assign link_rd_addr = chase_start ? head : next_page;
   assign next_gnt     = next_req && !chase_start;
 
-  logic next_read_q;
+  logic [1:0] next_read_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_read_q <= 1'b0;
+      next_read_q <= '0;
     end else begin
-      next_read_q <= next_gnt;
+      next_read_q <= {next_read_q[0], next_gnt};
     end
   end
 
-  assign next_rvalid = next_read_q;
+  assign next_rvalid = next_read_q[1];
   assign next_rdata  = link_rd_data;
 
   rdm_ram_2p #(
-    .DEPTH(PAGES),
-    .WIDTH(PAGE_W)
+    .DEPTH  (PAGES),
+    .WIDTH  (PAGE_W),
+    .OUT_REG(1'b1)
   ) u_link (
     .clk    (clk),
     .wr_en  (link_wr_en),
