@@ -202,12 +202,12 @@ N_MAX = 1023. The run ends with a check that tracking steps, N doubling up to
 N_MAX and halving, gated votes, wave restarts and feedback stalls were all
 reached.
 
-Synthesis of the large build alone at the slow corner gives about 26,100
-cells with six 64×64 macros. The worst register-to-register slack at
-16.28 ns is 3.6 ns, in Horner step 2 of the Farrow interpolators, and every
-path of the wave and the phase detector has more than 4.5 ns. The input
-handshake reaches ``in.ready`` with 1.1 ns to spare, because the input and
-output delays of the constraints leave that path 2.9 ns.
+Synthesis of the large build alone at the slow corner (``make
+pnr-synth-tim``) gives 28,777 cells with six 64×64 macros. The worst
+register-to-register slack at 16.28 ns is 2.6 ns, in the mu³·C3 products of
+the Farrow interpolators, where the ten worst register paths all end. The
+input handshake reaches ``in.ready`` with 1.2 ns to spare, because the input
+and output delays of the constraints leave that path 2.9 ns.
 
 ===============================  ==================================
 measure                          seed 1, each build
