@@ -288,13 +288,10 @@ in dv/known_issues.txt. The other open points are these.
   bar by only 0.12 µm. The power grid check of rdm_out finds VDD and VSS
   fully connected; the other units' grids were not checked that way.
 - Points of the RTL rules that a reading of the RTL found and that are not
-  changed in this release: the units' overflow flags reach control as flat
-  wires (`unit_overflow`) rather than through an interface; some register
-  and context fields are cut by literal bit positions (rdm_ctrl_regs,
-  rdm_ctrl_apply, rdm_frm_load, rdm_tim_pkg); the link RAM of the output
-  pool and the output burst queue feed multiplexers before a register; the
-  Farrow interpolator adds a product in the stage that forms it; and the RTL
-  files use two indentation styles for ports.
+  changed in this release: the channelizer cuts the write pointer of its FIR
+  context and the coefficient tap address by bit position (rdm_chan_fir,
+  rdm_chan_coef), as does the register block for the coefficient window
+  (rdm_ctrl_regs), and the RTL files use two indentation styles for ports.
 - Not built as cover points: every APB error case, a park with `present`
   low after a commit inside a sync word, and sample spacing exactly at
   S_min.
