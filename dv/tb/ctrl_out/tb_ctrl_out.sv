@@ -600,6 +600,17 @@ module tb_ctrl_out;
   end
 
   always @(negedge clk) begin
+    if (rst_n && outc.drop_valid) begin
+      drops_seen++;
+      drops_on[outc.drop_ch]++;
+      board.drop_event(outc.drop_ch);
+    end
+    if (rst_n && outc.close_valid) begin
+      board.close_event(outc.close_ch);
+    end
+    if (rst_n && outc.retire_valid) begin
+      retires++;
+    end
     if (rst_n && m_axis_tvalid && m_axis_tready) begin
       out_words.push_back(m_axis_tdata);
       out_users.push_back(m_axis_tuser);
@@ -608,13 +619,6 @@ module tb_ctrl_out;
         out_words.delete();
         out_users.delete();
       end
-    end
-    if (rst_n && outc.drop_valid) begin
-      drops_seen++;
-      drops_on[outc.drop_ch]++;
-    end
-    if (rst_n && outc.retire_valid) begin
-      retires++;
     end
   end
 

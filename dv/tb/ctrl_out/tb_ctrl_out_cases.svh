@@ -486,8 +486,7 @@ endtask
 // while the host reads and clears FALSE_ALARMS. Channel 2 closes only false alarms, so that
 // its low byte wraps. Each read must return the false alarms logged before its first access
 // cycle since the first cycle of the last clear. The rounds are spaced so that the sink keeps
-// up and nothing is dropped, because the scoreboard cannot tell apart the many equal short
-// bursts once some of them are missing.
+// up and nothing is dropped.
 function automatic int unsigned alarms_between(int unsigned ch, int unsigned from, int unsigned stop);
   int unsigned count = 0;
   foreach (close_log_cycle[index]) begin
@@ -912,6 +911,71 @@ task automatic case_flush_disable_close_page();
         $sformatf("%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped));
 endtask
 
+// ONE OF MANY EQUAL BURSTS DROPPED
+// Every burst has the same ten symbols, so the scoreboard can only place the drop by the order
+// of delivery and the dropped flag. With a quota of two pages and the sink stalled, the 8-word
+// output queue takes the first four bursts (two words each) and frees their pages, the next two
+// hold both pages, and the seventh is dropped at its OPEN. After the drain two more bursts
+// follow, and the first of them carries the flag.
+task automatic send_same_burst(int unsigned ch, bit [1:0] symbols [10]);
+  item_t  item;
+  burst_c burst = new(ch);
+  burst.cause = 0;
+  item        = blank_item(ch);
+  item.item   = OITEM_OPEN;
+  items.push_back(item);
+  for (int unsigned index = 0; index < 10; index++) begin
+    item      = blank_item(ch);
+    item.item = OITEM_PAY;
+    item.bits = symbols[index];
+    items.push_back(item);
+    burst.symbols.push_back(symbols[index]);
+    burst.fades.push_back(1'b0);
+    burst.misses.push_back(1'b0);
+  end
+  item      = blank_item(ch);
+  item.item = OITEM_CLOSE;
+  items.push_back(item);
+  board.close(burst);
+endtask
+
+task automatic case_equal_bursts_drop();
+  localparam int unsigned CH = 4;
+  localparam int unsigned STALLED = 7;
+  localparam int unsigned DROPPED = 6;
+  bit [1:0] symbols [10];
+
+  ready_percent = 100;
+  foreach (symbols[index]) begin
+    symbols[index] = 2'($urandom());
+  end
+  write_set(CH, 1'b1, RDM_RATE_2400, 3, 1, 4, 4, 8, 2);
+  apply_and_wait(CH);
+  rd_expect(ch_reg(CH, RDM_CH_QUOTA), 32'(quota_of(1, 4, 4)), "QUOTA of one 4 x 4 block");
+
+  sink_hold = 1'b1;
+  for (int unsigned burst = 0; burst < STALLED; burst++) begin
+    send_same_burst(CH, symbols);
+    wait_items_done();
+    wait_cycles(100);
+  end
+  check(drops_on[CH] == 1, $sformatf("%0d drops with the sink stalled, expected one", drops_on[CH]));
+  check(board.dropped_seq[CH].size() == 1 && board.dropped_seq[CH][0] == DROPPED,
+        $sformatf("dropped bursts %p, expected burst %0d", board.dropped_seq[CH], DROPPED));
+
+  sink_hold = 1'b0;
+  wait_drained();
+  for (int unsigned burst = 0; burst < 2; burst++) begin
+    send_same_burst(CH, symbols);
+  end
+  wait_drained();
+  board.flush_remaining();
+  check(board.delivered_on[CH] == STALLED + 1 && board.skipped_on[CH] == 1,
+        $sformatf("%0d bursts delivered and %0d dropped, expected %0d and one", board.delivered_on[CH],
+                  board.skipped_on[CH], STALLED + 1));
+  rd_expect(16'(RDM_DROP_COUNT), 32'd1, "DROP_COUNT");
+endtask
+
 // SEQUENCE
 // With +case=NAME one case runs alone after the reset, otherwise the whole sequence runs.
 initial begin
@@ -928,6 +992,7 @@ initial begin
       "flush_shrinks_quota": case_flush_shrinks_quota();
       "flush_disable_close_page": case_flush_disable_close_page();
       "bank_held_until_retire": case_bank_held_until_retire();
+      "equal_bursts_drop": case_equal_bursts_drop();
       default: check(1'b0, $sformatf("no case named %s", case_only));
     endcase
   end else begin

@@ -3,6 +3,8 @@ package tb_ctrl_out_sb_pkg;
 
   class burst_c;
     int unsigned ch;
+    int unsigned seq;             // send order within the channel
+    bit          dropped;
     int unsigned cause;
     bit [1:0]    symbols [$];
     bit          fades   [$];
@@ -49,9 +51,17 @@ package tb_ctrl_out_sb_pkg;
     endfunction
   endclass
 
+  // Each channel's bursts leave in the order they were sent, unless dropped. A drop reported by
+  // the output unit belongs to the channel's burst that it is receiving, which is the one after
+  // the last CLOSE it has taken from that channel, so drops are tied to bursts as they happen
+  // and a delivered burst must be the oldest one of its channel that is neither delivered nor
+  // dropped.
   class scoreboard_c;
-    burst_c      closed [$];     // in close order
+    burst_c      lanes [64][$];   // sent and not yet delivered or given up, in send order
+    int unsigned sent_on [64];
+    int unsigned closes_on [64];  // CLOSE items the output unit has taken
     bit          flag_due [64];
+    int unsigned dropped_seq [64][$];
     int unsigned skipped;
     int unsigned skipped_on [64];
     int unsigned delivered;
@@ -60,10 +70,13 @@ package tb_ctrl_out_sb_pkg;
     int unsigned errors;
 
     function void clear();
-      closed.delete();
       skipped   = 0;
       delivered = 0;
-      foreach (flag_due[ch]) begin
+      for (int ch = 0; ch < 64; ch++) begin
+        lanes[ch].delete();
+        dropped_seq[ch].delete();
+        sent_on[ch]         = 0;
+        closes_on[ch]       = 0;
         flag_due[ch]        = 1'b0;
         skipped_on[ch]      = 0;
         delivered_on[ch]    = 0;
@@ -73,64 +86,79 @@ package tb_ctrl_out_sb_pkg;
 
     // FALSE_ALARMS counts a burst at its close, whether it is delivered or dropped later.
     function void close(burst_c burst);
-      closed.push_back(burst);
+      burst.seq = sent_on[burst.ch]++;
+      lanes[burst.ch].push_back(burst);
       if (burst.cause == 1 || burst.cause == 2) begin
         false_alarms_on[burst.ch]++;
       end
     endfunction
 
-    // Bursts ahead of the delivered one in close order must have been dropped whole.
-    function void deliver(bit [31:0] words[$], bit [12:0] users[$]);
-      int          found;
-      bit          flag;
-      bit [31:0]   exp_words[$];
-      bit [12:0]   exp_users[$];
-      int unsigned ch;
-
-      ch    = words[0][21:16];
-      found = -1;
-      flag  = flag_due[ch];
-      foreach (closed[index]) begin
-        if (closed[index].ch == ch) begin
-          closed[index].expect_words(flag, exp_words, exp_users);
-          if (exp_words == words && exp_users == users) begin
-            found = index;
-            break;
+    // Drop and close events as the output unit reports them, drops of a cycle first.
+    function void drop_event(int unsigned ch);
+      int unsigned seq = closes_on[ch];
+      foreach (lanes[ch][index]) begin
+        if (lanes[ch][index].seq == seq) begin
+          if (lanes[ch][index].dropped) begin
+            $error("scoreboard: channel %0d burst %0d dropped twice", ch, seq);
+            errors++;
           end
-          flag = 1'b1;
+          lanes[ch][index].dropped = 1'b1;
+          dropped_seq[ch].push_back(seq);
+          return;
         end
       end
-      if (found < 0) begin
-        int unsigned waiting = 0;
-        foreach (closed[index]) begin
-          waiting += (closed[index].ch == ch);
-        end
-        $error("scoreboard: channel %0d burst of %0d words (status %h) matches none of its %0d closed bursts (flag due %0d)",
-               ch, words.size(), words[0], waiting, flag_due[ch]);
-        errors++;
-        return;
-      end
-      for (int index = 0; index < found; index++) begin
-        drop(closed.pop_front());
-      end
-      begin
-        burst_c burst = closed.pop_front();
-        flag_due[ch] = 1'b0;
-        delivered++;
-        delivered_on[burst.ch]++;
-      end
+      $error("scoreboard: channel %0d drop of burst %0d, which is not waiting", ch, seq);
+      errors++;
     endfunction
 
-    function void drop(burst_c burst);
+    function void close_event(int unsigned ch);
+      closes_on[ch]++;
+    endfunction
+
+    function void give_up(burst_c burst);
       skipped++;
       skipped_on[burst.ch]++;
       flag_due[burst.ch] = 1'b1;
     endfunction
 
-    // A burst of the same channel closed after the dropped one carries the flag.
+    function void deliver(bit [31:0] words[$], bit [12:0] users[$]);
+      bit [31:0]   exp_words[$];
+      bit [12:0]   exp_users[$];
+      int unsigned ch;
+      burst_c      burst;
+
+      ch = words[0][21:16];
+      while (lanes[ch].size() != 0 && lanes[ch][0].dropped) begin
+        give_up(lanes[ch].pop_front());
+      end
+      if (lanes[ch].size() == 0) begin
+        $error("scoreboard: channel %0d burst of %0d words (status %h) delivered with none waiting",
+               ch, words.size(), words[0]);
+        errors++;
+        return;
+      end
+      burst = lanes[ch].pop_front();
+      burst.expect_words(flag_due[ch], exp_words, exp_users);
+      if (exp_words != words || exp_users != users) begin
+        $error("scoreboard: channel %0d burst %0d: delivered %0d words (status %h), expected %0d (status %h)",
+               ch, burst.seq, words.size(), words[0], exp_words.size(), exp_words[0]);
+        errors++;
+      end
+      flag_due[ch] = 1'b0;
+      delivered++;
+      delivered_on[ch]++;
+    endfunction
+
+    // Once the output has drained, every burst still waiting must have been dropped.
     function void flush_remaining();
-      while (closed.size() != 0) begin
-        drop(closed.pop_front());
+      for (int ch = 0; ch < 64; ch++) begin
+        while (lanes[ch].size() != 0) begin
+          if (!lanes[ch][0].dropped) begin
+            $error("scoreboard: channel %0d burst %0d was neither delivered nor dropped", ch, lanes[ch][0].seq);
+            errors++;
+          end
+          give_up(lanes[ch].pop_front());
+        end
       end
     endfunction
   endclass
