@@ -571,11 +571,26 @@ cycles a symbol, so the last report comes about 4,850 cycles after its
 sample. At S_min = 64 (48 channels at 2,400 sym/s) that is about 76 samples,
 inside the 128 of D_APPLY.
 
-A park report reaches control within D_APPLY samples of n_p, but
-the time from injection to retirement depends on the queues behind the
-channel. A host must therefore read APPLY_BUSY (or wait for APPLY_DONE)
-before it writes the shadow set of a channel again. A command or shadow
-write that comes earlier may be refused, and a refusal changes nothing.
+A park report reaches control within D_APPLY samples of n_p. At any
+spacing of at least S_min, a marker retires within R_APPLY = 1,024 samples
+of its injection sample n_i. The bound follows from the unit design notes:
+
+* The marker follows the items of sample n_i through the channelizer and
+  the detector chain, so it reaches the framer within the latency that
+  D_APPLY covers, which is under 128 samples.
+* The decoder takes jobs in arrival order. Ahead of the marker wait at most
+  one BLOCK job for each of the N channels in the sweep, and the decoder
+  spends at most 600 cycles on a block (doc/design/dec.rst). The marker
+  therefore leaves the decoder within 600·(N + 1) cycles, which is under
+  600 samples because S_min ≥ N + 16.
+* The output unit retires the marker two cycles after it takes it.
+
+The sum is under 730 samples, and R_APPLY rounds it up to the time of the
+smallest block (16 symbols at 9,600 sym/s). How long the marker takes within
+that bound depends on the queues behind the channel, so a host must read
+APPLY_BUSY (or wait for APPLY_DONE) before it writes the shadow set of a
+channel again. A command or shadow write that comes earlier may be refused,
+and a refusal changes nothing.
 
 Shadow writes are refused outside IDLE. A commit is refused outside IDLE. A
 flush is refused in WAIT_INJECT and IN_FLIGHT.

@@ -44,7 +44,7 @@ OVERLOAD_SAMPLES = (20000, 50000)
 DROPPED_BIT = 1 << 24
 
 POOL_PAGES = scenarios.POOL_PAGES
-RETIRE = channel_rx.RETIRE_MARGIN + 64
+RETIRE = channel_rx.RETIRE_MARGIN    # R_APPLY of the specification
 SPARE_BANK = 6            # written during traffic, named by no channel
 VARIANT_BANK = 7          # a scaled copy of one rate's bank
 

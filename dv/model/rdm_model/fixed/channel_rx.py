@@ -13,7 +13,7 @@ from .tim import Timing
 
 D_APPLY = 128
 REPORT_MARGIN = 32     # a park report reaches control within 32 samples of its symbol
-RETIRE_MARGIN = 1024   # a marker retires within one smallest block time of its injection
+RETIRE_MARGIN = 1024   # R_APPLY: a marker retires within 1,024 samples of its injection
 CHUNK = 1 << 15
 
 IDLE, WAIT_IDLE, WAIT_INJECT, IN_FLIGHT = range(4)

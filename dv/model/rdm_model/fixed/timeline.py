@@ -28,7 +28,7 @@ class Timeline:
     margin samples of its injection, and the samples next to a command.
     """
 
-    def __init__(self, commands, result, margin=RETIRE_MARGIN + 64):
+    def __init__(self, commands, result, margin=RETIRE_MARGIN):
         self.margin = margin
         self.groups = []
         self.injections = [n_i for n_i, _, _ in result.injections]
