@@ -5,7 +5,13 @@
 # stall the check takes over the burst comparison from the harness, because bursts may drop.
 
 STRESS_DIR        := $(TOP_DIR)/stress
-STRESS_SEEDS      ?= 1 2
+# CI seeds of each build. Each delivers bursts in both of its runs (base and touch):
+#   large 1   six channels at all three rates, a flush during traceback, 5 bursts a run
+#   large 2   five of six channels at 9,600 sym/s, 8 and 6 bursts
+#   small 1   spacing exactly at S_min, a commit at a burst edge, 9 and 10 bursts
+#   small 6   a reset in mid-traffic and flushes of every channel on one sample, 4 bursts a run
+STRESS_SEEDS_large ?= 1 2
+STRESS_SEEDS_small ?= 1 6
 STRESS_LONG_SEEDS ?= $(shell seq 101 400)
 STRESS_GEN        := dv/top/stress.py dv/top/scenarios.py dv/top/reconfig.py dv/top/counters.py \
                      include/rdm_regs.h $(TOP_MODEL) $(wildcard dv/model/rdm_model/fixed/timeline.py)
@@ -40,11 +46,11 @@ $(RESULTS)/test/stress_$(1)_$(2)_s$(3)_same.result: $(RESULTS)/test/stress_$(1)_
 	  $(STRESS_DIR)/$(1)_$(2)_$(3)/base.bursts $(STRESS_DIR)/$(1)_$(2)_$(3)/touch.bursts \
 	  $(STRESS_DIR)/$(1)_$(2)_$(3)/base/watched.txt
 endef
-$(foreach b,$(BUILDS),$(foreach s,$(STRESS_SEEDS),$(eval $(call stress_rules,ci,$(b),$(s),600))))
+$(foreach b,$(BUILDS),$(foreach s,$(STRESS_SEEDS_$(b)),$(eval $(call stress_rules,ci,$(b),$(s),600))))
 $(foreach b,$(BUILDS),$(foreach s,$(STRESS_LONG_SEEDS),$(eval $(call stress_rules,long,$(b),$(s),3600))))
 
-stress_results = $(foreach s,$(2),$(foreach b,$(BUILDS),$(foreach r,base touch same,$(RESULTS)/test/stress_$(1)_$(b)_s$(s)_$(r).result)))
-STRESS_RESULTS      := $(call stress_results,ci,$(STRESS_SEEDS))
+stress_results = $(foreach b,$(BUILDS),$(foreach s,$(2),$(foreach r,base touch same,$(RESULTS)/test/stress_$(1)_$(b)_s$(s)_$(r).result)))
+STRESS_RESULTS      := $(foreach b,$(BUILDS),$(foreach s,$(STRESS_SEEDS_$(b)),$(foreach r,base touch same,$(RESULTS)/test/stress_ci_$(b)_s$(s)_$(r).result)))
 STRESS_LONG_RESULTS := $(call stress_results,long,$(STRESS_LONG_SEEDS))
 TEST_RESULTS        += $(STRESS_RESULTS)
 
