@@ -1107,6 +1107,11 @@ def generate(out, seed, build, profile, attempts=4):
             print("seed %d attempt %d: %s" % (seed, attempt, error))
             continue
         print(describe(case, counts))
+        # A CI seed without bursts would check registers only.
+        empty = [name for name in ("base", "touch") if counts[(name, "bursts")] == 0]
+        if profile == "ci" and empty:
+            print("ERROR: seed %d: no burst in run %s" % (seed, ", ".join(empty)))
+            return 1
         return 0
     print("seed %d: no draw could be written" % seed)
     return 1
