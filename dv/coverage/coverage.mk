@@ -37,8 +37,12 @@ COV_UNIT_RESULTS := $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(CO
 # TOP_CFLAGS moves to OPT_FAST, so that the run-once code is compiled without optimization: at
 # -O2 the coverage set-up of the large build alone took over 20 minutes to compile. TOP_CFLAGS
 # must not be empty, because the simulator's wrapper drops an empty argument.
-COV_TOP_RESULTS := $(patsubst $(RESULTS)/%,$(COV_DIR)/results/%,$(filter-out %_same_large.result %_same_small.result, \
-                   $(filter $(RESULTS)/test/top_% $(RESULTS)/test/review_%,$(TEST_RESULTS))))
+# The reset cases and the CI soak seeds run here too. The soak's comparison of its two runs reads
+# no counts, so it is left out. The reconfiguration and counter cases are not run here.
+COV_TOP_RESULTS := $(patsubst $(RESULTS)/%,$(COV_DIR)/results/%,$(filter-out %_same_large.result %_same_small.result %_same.result, \
+                   $(filter $(RESULTS)/test/top_% $(RESULTS)/test/review_% $(RESULTS)/test/resets_% $(RESULTS)/test/stress_ci_%, \
+                   $(TEST_RESULTS))))
+cov_runs         = $(words $(filter %_$(1).result $(COV_DIR)/results/test/stress_ci_$(1)_%,$(COV_TOP_RESULTS)))
 
 coverage-top:
 	@rm -f $(COV_DIR)/top/*/coverage_*.dat
@@ -53,6 +57,6 @@ coverage: $(COV_UNIT_RESULTS) coverage-top
 	@python3 dv/coverage/report.py --out $(COV_REPORT) --results $(COV_DIR)/results/coverage.result \
 	  --builds '$(BUILDS)' --exclusions dv/coverage/exclusions.txt \
 	  --units $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(COV_DIR)/test/$(t)/coverage_$(s).dat)) \
-	  $(foreach b,$(BUILDS),--top $(b) $(COV_DIR)/top/$(b) $(words $(filter %_$(b).result,$(COV_TOP_RESULTS)))) || true
+	  $(foreach b,$(BUILDS),--top $(b) $(COV_DIR)/top/$(b) $(call cov_runs,$(b))) || true
 	@sed -n '/^Build/,/^Branches not taken/p' $(COV_REPORT) 2>/dev/null | grep -v '^Branches' || true
 	@$(SUMMARY) coverage $(COV_UNIT_RESULTS) $(COV_TOP_RESULTS) $(COV_DIR)/results/coverage.result
