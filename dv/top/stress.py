@@ -750,6 +750,18 @@ def global_accesses(rng, views, segments, build, banks, protected, claimed, tota
                                                            max(4, (segment.last - segment.first)
                                                                // 700))))
         finals = [segment.last] if segment.last == total else []
+
+        # R_APPLY: every marker has retired one sample after its bound, so STATE is read there.
+        for ch in channels:
+            for n_i in hosts[0][ch].timeline.injections:
+                t = segment.first + n_i + RETIRE + 1
+                if t >= segment.last - 1 or any(s in claimed for s in (t - 1, t, t + 1)):
+                    continue
+                pair = [h[ch] for h in hosts]
+                if both(t, "R", CHANNEL_BASE + 0x80 * ch + REG("CH_STATE"),
+                        [view.state_word(host, t) for view, host in zip(views, pair)]):
+                    claimed.add(t)
+
         for t in points + finals:
             if any(s in claimed for s in (t - 1, t, t + 1)):
                 continue
