@@ -43,9 +43,12 @@ Features and tests
        stalling sink on seed 2
    * - output pool, quotas, drops, status word, AXI4-Stream
      - ``ctrl_out``
-     - bursts against the testbench scoreboard under random and stalled TREADY,
+     - bursts against the testbench scoreboard, which takes each channel's
+       bursts in the order sent less those the output unit reports dropped,
+       under random and stalled TREADY,
        and on their own the flushes that shrink or disable the quota of a cut
-       burst (``flush_shrinks_quota``, ``flush_disable_close_page``)
+       burst (``flush_shrinks_quota``, ``flush_disable_close_page``) and the
+       drop of one of nine equal bursts (``equal_bursts_drop``)
    * - APB, shadow set, apply handshake, admission, bank locks, counters, irq
      - ``ctrl_out``
      - register behaviour and apply timing against the interface document, and
@@ -154,10 +157,14 @@ the same samples, once with host activity on every channel and once with one
 channel's activity drawn again. It compares every channel with the model,
 checks the irq pin, one end per burst and a departure bound of 100,000 cycles,
 and requires the untouched channels to deliver the same bursts in both runs.
-``make test`` runs seeds 1 and 2 of each build, and ``make top-stress-long``
-runs seeds 101 to 400, a third of them with an overload stall that may drop
-bursts. It assumes that a marker retires within 1,088 samples of its
-injection, which the specification does not bound.
+It takes the specification's R_APPLY as the time a marker may stay in
+flight: it makes no command to the channel within it, expects APPLY_DONE
+after it, and reads the channel's STATE one sample after it.
+
+``make test`` runs seeds 1 and 2 of the large build and seeds 1 and 6 of the
+small one. dv/top/stress.mk says why each seed is there, and every one of them
+delivers bursts in both runs. ``make top-stress-long`` runs seeds 101 to 400,
+a third of them with an overload stall that may drop bursts.
 
 Reset cases
 -----------
@@ -210,26 +217,47 @@ The cover points are cover properties in the cover modules rtl/\*/rdm_*_cov.sv,
 bound into the units. ``make coverage`` fails when one is not hit, unless it
 is listed in dv/known_issues.txt.
 
-==================  ==============================================================
-module              points
-==================  ==============================================================
-``rdm_out_cov``     each end cause, a status-only burst, a payload word with the
-                    fade tag, a drop at OPEN and inside a burst, a reported drop,
-                    TREADY low for 64 cycles and released
-``rdm_ctrl_cov``    every apply state step, commit on an enabled and on a disabled
-                    channel, flush in IDLE and in WAIT_IDLE, a late park report,
-                    a park report meeting an accepted FLUSH of its channel
-``rdm_dec_cov``     R·C of 16 and 256, R and C of 1 and 16, each end cause, a
-                    flush and a truncation during traceback
-``rdm_chan_cov``    each rate, a marker and a flush marker, the FIR queue at one
-                    entry per channel or more, an input overrun
-``rdm_tim_cov``     N reaching N_MAX and returning to N_TRACK, timing steps over
-                    3 and 5 samples
-``rdm_frm_cov``     a postamble found at each end of its window, a park report,
-                    back-to-back items of one channel
-==================  ==============================================================
+======================  ==========================================================
+module                  points
+======================  ==========================================================
+``rdm_out_cov``         each end cause, a status-only burst, a payload word with
+                        the fade tag, a drop at OPEN and inside a burst, a
+                        reported drop, TREADY low for 64 cycles and released
+``rdm_ctrl_cov``        every apply state step, commit on an enabled and on a
+                        disabled channel, flush in IDLE and in WAIT_IDLE, a late
+                        park report, a park report meeting an accepted FLUSH of
+                        its channel
+``rdm_ctrl_port_cov``   each APB refusal of the interface document: an unmapped
+                        global, coefficient and per-channel address, a channel at
+                        or above NUM_CH, a reserved word, a partial strobe, a
+                        read-only register, a shadow write outside IDLE, a locked
+                        bank, and a COMMAND refused for its channel number, for
+                        both bits, for neither bit, as a commit outside IDLE, as
+                        a flush in WAIT_INJECT or IN_FLIGHT, as a flush whose
+                        park report came first, and by admission; two samples
+                        exactly S_min apart
+``rdm_dec_cov``         R·C of 16 and 256, R and C of 1 and 16, each end cause, a
+                        flush and a truncation during traceback
+``rdm_chan_cov``        each rate, a marker and a flush marker, the FIR queue at
+                        one entry per channel or more, an input overrun
+``rdm_tim_cov``         N reaching N_MAX and returning to N_TRACK, timing steps
+                        over 3 and 5 samples
+``rdm_frm_cov``         a postamble found at each end of its window, a park
+                        report, back-to-back items of one channel, a park with
+                        ``present`` low after a commit inside a sync word
+======================  ==========================================================
 
-Not built as cover points: every APB error case, a park with ``present`` low
-after a commit inside a sync word (``reconfig_commit_edges`` and
-``isolation_busy`` drive it but nothing counts it), and sample spacing exactly
-at S_min. The FIR queue cannot fill by design.
+Each refused transfer falls in one class of ``rdm_ctrl_port_cov``, taken in
+the order of the interface's list, so a COMMAND counts as refused by admission
+only when no earlier rule refuses it. The same module asserts that every
+refusal that does not depend on admission or a bank lock sets PSLVERR, and
+that a read of a mapped address does not. Its S_min is the specification's
+formula with N_sweep the enabled channels and U their active rates, counted
+only where no injection is due. A commit counts as inside a sync word when
+the framer's OPEN comes within L_sync symbols of the first symbol stamped at
+or after n_c.
+
+The points are counted over the unit benches on their seeds and over the
+``top_*``, ``review_*`` and ``resets_*`` cases and the CI soak seeds in both
+builds. The ``reconfig_*`` and ``counters_*`` cases do not run under coverage,
+to keep CI within its half hour. The FIR queue cannot fill by design.

@@ -295,18 +295,15 @@ in dv/known_issues.txt. The other open points are these.
   pool and the output burst queue feed multiplexers before a register; the
   Farrow interpolator adds a product in the stage that forms it; and the RTL
   files use two indentation styles for ports.
-- Not built as cover points: every APB error case, a park with `present`
-  low after a commit inside a sync word, and sample spacing exactly at
-  S_min.
 - Deliberate test bugs: m14 and m23 survive and are waived (each changes the
   reset value of a flag that no output can see). m17 and m35 are proved
   equivalent with `dv/mutants/equiv.sh`. m27 survives its bench and is
   proved equivalent under the framer's read spacing, which the framer's
   cover module asserts in every run; that the framer uses the read data
   only in those cycles is argued from the code, not proved.
-- The formal proofs run at four channels. The time from a marker to its
-  retirement depends on the queues behind the channel and is not bounded by
-  a proof.
+- The formal proofs run at four channels. The bound R_APPLY on the time
+  from a marker to its retirement is derived in the specification from the
+  unit design notes and checked by the soak, not proved.
 - Weak spots of the tests: the harness's rule across a reset cannot tell a
   burst lost to the reset from one the design should have delivered before
   it in `reconfig_reset_traffic`, which cuts a packet with one of its resets
@@ -317,14 +314,11 @@ in dv/known_issues.txt. The other open points are these.
   exercised, because it needs about 7e10 cycles and the specification gives
   no way to preset a counter; INTERNAL_OVERFLOW cannot be provoked legally
   from the ports, so its interrupt is tested in the control testbench only;
-  the `ctrl_out` scoreboard matches a delivered burst to the first equal
-  closed burst of its channel, so its cases avoid dropping some of many
-  equal short bursts; the 0.3 dB fixed-point bound is measured only by
-  `make target-fixed`, outside CI; the reset and soak cases are not in the
-  coverage runs, which take the `top_*` and `review_*` cases.
-- Weak spots of the soak: it assumes that an APPLY marker retires within
-  1,088 samples of its injection, which the specification does not bound; in
-  its overload cases it reads no counter after the stall begins and compares
-  isolation only on bursts outside the stall; rate-budget and pool refusals
-  are left to the directed `reconfig_admission` case; and its small-build CI
-  seed 2 delivers no burst, so it checks registers only.
+  the 0.3 dB fixed-point bound is measured only by `make target-fixed`,
+  outside CI; the reconfiguration and counter cases are not in the coverage
+  runs, which take the `top_*`, `review_*` and reset cases and the CI soak
+  seeds.
+- Weak spots of the soak: in its overload cases it reads no counter after
+  the stall begins and compares isolation only on bursts outside the stall;
+  rate-budget and pool refusals are left to the directed `reconfig_admission`
+  case.
