@@ -258,6 +258,8 @@ the framer's OPEN comes within L_sync symbols of the first symbol stamped at
 or after n_c.
 
 The points are counted over the unit benches on their seeds and over the
-``top_*``, ``review_*`` and ``resets_*`` cases and the CI soak seeds in both
-builds. The ``reconfig_*`` and ``counters_*`` cases do not run under coverage,
-to keep CI within its half hour. The FIR queue cannot fill by design.
+``top_*``, ``review_*`` and ``resets_*`` cases of both builds, with the base
+run of soak seed 1 of the large build and seed 6 of the small one. The other
+soak runs and the ``reconfig_*`` and ``counters_*`` cases do not run under
+coverage, to keep CI within its half hour (dv/coverage/coverage.mk gives the
+cost). The FIR queue cannot fill by design.

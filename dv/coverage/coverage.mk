@@ -37,10 +37,15 @@ COV_UNIT_RESULTS := $(foreach t,$(COV_TESTS),$(foreach s,$(call seeds,$(t)),$(CO
 # TOP_CFLAGS moves to OPT_FAST, so that the run-once code is compiled without optimization: at
 # -O2 the coverage set-up of the large build alone took over 20 minutes to compile. TOP_CFLAGS
 # must not be empty, because the simulator's wrapper drops an empty argument.
-# The reset cases and the CI soak seeds run here too. The soak's comparison of its two runs reads
-# no counts, so it is left out. The reconfiguration and counter cases are not run here.
-COV_TOP_RESULTS := $(patsubst $(RESULTS)/%,$(COV_DIR)/results/%,$(filter-out %_same_large.result %_same_small.result %_same.result, \
-                   $(filter $(RESULTS)/test/top_% $(RESULTS)/test/review_% $(RESULTS)/test/resets_% $(RESULTS)/test/stress_ci_%, \
+# The reset cases and the base run of one CI soak seed per build join them (small seed 6 has a
+# reset). Under coverage the four reset runs took 368 s and the two soak runs 96 s, about one
+# minute of CI on 8 cores. The touch runs and the other seeds would add 292 s more and no line or
+# branch (the figures were the same with all of them), so they are left out to keep CI within
+# its half hour. The reconfiguration and counter cases are not run here either.
+COV_EXTRA       := resets_registers_large resets_first_access_large resets_registers_small \
+                   resets_first_access_small stress_ci_large_s1_base stress_ci_small_s6_base
+COV_TOP_RESULTS := $(patsubst $(RESULTS)/%,$(COV_DIR)/results/%,$(filter-out %_same_large.result %_same_small.result, \
+                   $(filter $(RESULTS)/test/top_% $(RESULTS)/test/review_% $(COV_EXTRA:%=$(RESULTS)/test/%.result), \
                    $(TEST_RESULTS))))
 cov_runs         = $(words $(filter %_$(1).result $(COV_DIR)/results/test/stress_ci_$(1)_%,$(COV_TOP_RESULTS)))
 

@@ -315,9 +315,9 @@ in dv/known_issues.txt. The other open points are these.
   no way to preset a counter; INTERNAL_OVERFLOW cannot be provoked legally
   from the ports, so its interrupt is tested in the control testbench only;
   the 0.3 dB fixed-point bound is measured only by `make target-fixed`,
-  outside CI; the reconfiguration and counter cases are not in the coverage
-  runs, which take the `top_*`, `review_*` and reset cases and the CI soak
-  seeds.
+  outside CI; the coverage runs take the `top_*`, `review_*` and reset cases
+  and one soak run per build, and leave out the other soak runs and the
+  reconfiguration and counter cases to keep CI within its half hour.
 - Weak spots of the soak: in its overload cases it reads no counter after
   the stall begins and compares isolation only on bursts outside the stall;
   rate-budget and pool refusals are left to the directed `reconfig_admission`
