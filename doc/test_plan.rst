@@ -163,7 +163,8 @@ after it, and reads the channel's STATE one sample after it.
 
 ``make test`` runs seeds 1 and 2 of the large build and seeds 1 and 6 of the
 small one. dv/top/stress.mk says why each seed is there, and every one of them
-delivers bursts in both runs. ``make top-stress-long`` runs seeds 101 to 400,
+delivers bursts in both runs. The generator fails a CI seed whose model
+delivers no burst in either run. ``make top-stress-long`` runs seeds 101 to 400,
 a third of them with an overload stall that may drop bursts.
 
 Reset cases

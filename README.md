@@ -321,4 +321,8 @@ in dv/known_issues.txt. The other open points are these.
 - Weak spots of the soak: in its overload cases it reads no counter after
   the stall begins and compares isolation only on bursts outside the stall;
   rate-budget and pool refusals are left to the directed `reconfig_admission`
-  case.
+  case. Its check of R_APPLY runs on at most a few channels, where a marker
+  retires within a few samples: small seed 1 still passed with the bound
+  set to 5 samples in the generator, and failed only at 0. The worst case
+  of the derivation, every channel completing a block together, is not
+  driven.
