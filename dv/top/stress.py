@@ -44,7 +44,7 @@ OVERLOAD_SAMPLES = (20000, 50000)
 DROPPED_BIT = 1 << 24
 
 POOL_PAGES = scenarios.POOL_PAGES
-RETIRE = channel_rx.RETIRE_MARGIN + 64
+RETIRE = channel_rx.RETIRE_MARGIN    # R_APPLY of the specification
 SPARE_BANK = 6            # written during traffic, named by no channel
 VARIANT_BANK = 7          # a scaled copy of one rate's bank
 
@@ -751,6 +751,18 @@ def global_accesses(rng, views, segments, build, banks, protected, claimed, tota
                                                            max(4, (segment.last - segment.first)
                                                                // 700))))
         finals = [segment.last] if segment.last == total else []
+
+        # R_APPLY: every marker has retired one sample after its bound, so STATE is read there.
+        for ch in channels:
+            for n_i in hosts[0][ch].timeline.injections:
+                t = segment.first + n_i + RETIRE + 1
+                if t >= segment.last - 1 or any(s in claimed for s in (t - 1, t, t + 1)):
+                    continue
+                pair = [h[ch] for h in hosts]
+                if both(t, "R", CHANNEL_BASE + 0x80 * ch + REG("CH_STATE"),
+                        [view.state_word(host, t) for view, host in zip(views, pair)]):
+                    claimed.add(t)
+
         for t in points + finals:
             if any(s in claimed for s in (t - 1, t, t + 1)):
                 continue
@@ -1108,6 +1120,11 @@ def generate(out, seed, build, profile, attempts=4):
             print("seed %d attempt %d: %s" % (seed, attempt, error))
             continue
         print(describe(case, counts))
+        # A CI seed without bursts would check registers only.
+        empty = [name for name in ("base", "touch") if counts[(name, "bursts")] == 0]
+        if profile == "ci" and empty:
+            print("ERROR: seed %d: no burst in run %s" % (seed, ", ".join(empty)))
+            return 1
         return 0
     print("seed %d: no draw could be written" % seed)
     return 1

@@ -301,19 +301,16 @@ in dv/known_issues.txt. The other open points are these.
   changed in this release: the channelizer cuts the write pointer of its FIR
   context and the coefficient tap address by bit position (rdm_chan_fir,
   rdm_chan_coef), as does the register block for the coefficient window
-  (rdm_ctrl_regs), and the RTL files use two indentation styles for ports.
-- Not built as cover points: every APB error case, a park with `present`
-  low after a commit inside a sync word, and sample spacing exactly at
-  S_min.
+  (rdm_ctrl_regs).
 - Deliberate test bugs: m14 and m23 survive and are waived (each changes the
   reset value of a flag that no output can see). m17 and m35 are proved
   equivalent with `dv/mutants/equiv.sh`. m27 survives its bench and is
   proved equivalent under the framer's read spacing, which the framer's
   cover module asserts in every run; that the framer uses the read data
   only in those cycles is argued from the code, not proved.
-- The formal proofs run at four channels. The time from a marker to its
-  retirement depends on the queues behind the channel and is not bounded by
-  a proof.
+- The formal proofs run at four channels. The bound R_APPLY on the time
+  from a marker to its retirement is derived in the specification from the
+  unit design notes and checked by the soak, not proved.
 - Weak spots of the tests: the harness's rule across a reset cannot tell a
   burst lost to the reset from one the design should have delivered before
   it in `reconfig_reset_traffic`, which cuts a packet with one of its resets
@@ -324,14 +321,15 @@ in dv/known_issues.txt. The other open points are these.
   exercised, because it needs about 7e10 cycles and the specification gives
   no way to preset a counter; INTERNAL_OVERFLOW cannot be provoked legally
   from the ports, so its interrupt is tested in the control testbench only;
-  the `ctrl_out` scoreboard matches a delivered burst to the first equal
-  closed burst of its channel, so its cases avoid dropping some of many
-  equal short bursts; the 0.3 dB fixed-point bound is measured only by
-  `make target-fixed`, outside CI; the reset and soak cases are not in the
-  coverage runs, which take the `top_*` and `review_*` cases.
-- Weak spots of the soak: it assumes that an APPLY marker retires within
-  1,088 samples of its injection, which the specification does not bound; in
-  its overload cases it reads no counter after the stall begins and compares
-  isolation only on bursts outside the stall; rate-budget and pool refusals
-  are left to the directed `reconfig_admission` case; and its small-build CI
-  seed 2 delivers no burst, so it checks registers only.
+  the 0.3 dB fixed-point bound is measured only by `make target-fixed`,
+  outside CI; the coverage runs take the `top_*`, `review_*` and reset cases
+  and one soak run per build, and leave out the other soak runs and the
+  reconfiguration and counter cases to keep CI within its half hour.
+- Weak spots of the soak: in its overload cases it reads no counter after
+  the stall begins and compares isolation only on bursts outside the stall;
+  rate-budget and pool refusals are left to the directed `reconfig_admission`
+  case. Its check of R_APPLY runs on at most a few channels, where a marker
+  retires within a few samples: small seed 1 still passed with the bound
+  set to 5 samples in the generator, and failed only at 0. The worst case
+  of the derivation, every channel completing a block together, is not
+  driven.
