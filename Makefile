@@ -9,7 +9,7 @@ SUMMARY := python3 dv/bin/summary.py
 include syn/pdk.mk
 include tools/tools.mk
 
-.PHONY: all lint test elab synth mutants mutants-ci clean FORCE
+.PHONY: all lint format test elab synth mutants mutants-ci clean FORCE
 all: lint test elab
 
 # DESIGN
@@ -71,7 +71,22 @@ $(RESULTS)/lint/$(1).slang.result: FORCE
 endef
 $(foreach i,$(ITEMS),$(eval $(call lint_rules,$(i))))
 
+# FORMATTING
+# One result for the tree. The formatter exits 0 on a file that it cannot parse when it only
+# verifies, so any message at all fails the check.
+FORMAT_FLAGS := rtl/lint/verible.flags
+FORMAT_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.v'))
+
+format:
+	@verible-verilog-format --flagfile $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
+
+$(RESULTS)/lint/format.verible.result: FORCE
+	@$(CHECK) $@ lint/format/verible 300 "" -- sh -c \
+	  'out=$$(verible-verilog-format --flagfile $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) 2>&1); \
+	   status=$$?; printf "%s\n" "$$out"; test "$$status" -eq 0 && test -z "$$out"'
+
 LINT_RESULTS := $(foreach i,$(ITEMS),$(RESULTS)/lint/$(i).verilator.result $(RESULTS)/lint/$(i).slang.result) \
+                $(RESULTS)/lint/format.verible.result \
                 $(foreach u,$(MISSING),$(RESULTS)/lint/$(u).missing.result)
 lint: $(LINT_RESULTS)
 	@$(SUMMARY) lint $^
