@@ -20,13 +20,19 @@ def row(mutant):
     raise SystemExit(f"no row {mutant} in the table")
 
 
+def words(text):
+    return " ".join(text.split())
+
+
 def find_line(lines, number, old):
     """Index of the row's line: the drawn line if it still holds the old text, else the nearest
-    line that does, since lines move when code above them changes."""
+    line that does, since lines move when code above them changes. Runs of spaces count as one,
+    because the formatter realigns a line without changing its code."""
     index = number - 1
-    if index < len(lines) and lines[index].strip() == old:
+    old = words(old)
+    if index < len(lines) and words(lines[index]) == old:
         return index
-    matches = [position for position, text in enumerate(lines) if text.strip() == old]
+    matches = [position for position, text in enumerate(lines) if words(text) == old]
     if not matches:
         return None
     return min(matches, key=lambda position: abs(position - index))
