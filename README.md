@@ -63,16 +63,20 @@ needs the SRAM macro models in dv/macros/macros.f.
 
 ## Building and testing
 
-The build needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3.11
-with NumPy, SciPy and pytest, and the IHP SG13G2 PDK under `PDK_ROOT`. The
-simulator, synthesis, layout and equivalence tools, their versions and the
-step each one runs are listed in tools/README.rst.
+The build needs Verilator 5.052, slang, Verible, SymbiYosys with Yosys,
+Python 3.11 with NumPy, SciPy and pytest, and the IHP SG13G2 PDK under
+`PDK_ROOT`. The simulator, synthesis, layout and equivalence tools, their
+versions and the step each one runs are listed in tools/README.rst.
 
 The test command is `bash .ci/run`, which installs the Python packages and
 runs `make -k lint test elab coverage formal mutants-ci`.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build. The
-  waivers and their reasons are in rtl/lint/.
+  waivers and their reasons are in rtl/lint/. It also fails on any
+  SystemVerilog file of rtl/ and dv/ that `make format` would change.
+- `make format` formats those files in place by the rules in
+  rtl/lint/verible.flags. Verible releases differ in some layouts, so the
+  tree is kept formatted with the build whose commit is dated 2026-06-09.
 - `make test` runs every testbench in dv/tb/ in both simulators on the seeds
   in its test.cfg, the model self-checks in dv/model/, and the top-level
   cases of dv/top/ in both builds against the bit-exact model.
