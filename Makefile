@@ -75,7 +75,7 @@ $(foreach i,$(ITEMS),$(eval $(call lint_rules,$(i))))
 # One result for the tree. The formatter exits 0 on a file that it cannot parse when it only
 # verifies, so any message at all fails the check.
 FORMAT_FLAGS := rtl/lint/verible.flags
-FORMAT_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.v'))
+FORMAT_FILES := $(sort $(shell find rtl dv formal syn -name '*.sv' -o -name '*.svh' -o -name '*.v'))
 
 format:
 	@verible-verilog-format --flagfile $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)

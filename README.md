@@ -73,7 +73,7 @@ runs `make -k lint test elab coverage formal mutants-ci`.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build. The
   waivers and their reasons are in rtl/lint/. It also fails on any
-  SystemVerilog file of rtl/ and dv/ that `make format` would change.
+  SystemVerilog file of rtl/, dv/, formal/ and syn/ that `make format` would change.
 - `make format` formats those files in place by the rules in
   rtl/lint/verible.flags. Verible releases differ in some layouts, so the
   tree is kept formatted with the build whose commit is dated 2026-06-09.
