@@ -221,7 +221,7 @@ module rdm_ctrl_port_cov
   rate_e                    rate_q [NUM_CH];
   logic        [ GAP_W-1:0] since;
   int unsigned              sweep;
-  int unsigned              units;
+  int unsigned              units_used;
 
   function automatic int unsigned rate_units(rate_e rate);
     case (rate)
@@ -255,11 +255,11 @@ module rdm_ctrl_port_cov
 
   always_comb begin
     sweep = 0;
-    units = 0;
+    units_used = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (active_en[ch]) begin
         sweep += 1;
-        units += rate_units(rate_q[ch]);
+        units_used += rate_units(rate_q[ch]);
       end
     end
   end
@@ -267,7 +267,7 @@ module rdm_ctrl_port_cov
   c_spacing_at_s_min :
   cover property (@(posedge clk) disable iff (!rst_n)
       sample_valid && since != '0 && active_en != '0 && inject_due == '0 && !inject_valid &&
-      32'(since) == s_min(sweep, units));
+      32'(since) == s_min(sweep, units_used));
 
 endmodule
 
