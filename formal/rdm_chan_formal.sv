@@ -1,29 +1,29 @@
 // Channelizer at four channels with a free but legal control and a free output.
 module rdm_chan_formal #(
-  parameter int unsigned NUM_CH = 4
+    parameter int unsigned NUM_CH = 4
 ) (
-  input logic                 clk,
-  input logic                 rst_n,
-  input logic                 s_axis_tvalid,
-  input logic [31:0]          s_axis_tdata,
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axis_tvalid,
+    input logic [31:0] s_axis_tdata,
 
-  // control choices
-  input logic [NUM_CH-1:0]    fire,         // injection due for the sample just accepted
-  input logic [NUM_CH-1:0]    fire_flush,
-  input logic [NUM_CH-1:0]    pend_en,
-  input rdm_pkg::rate_e       pend_rate [NUM_CH],
-  input logic [2:0]           pend_bank [NUM_CH],
-  input logic [31:0]          pend_freq [NUM_CH],
+    // control choices
+    input logic [NUM_CH-1:0] fire,  // injection due for the sample just accepted
+    input logic [NUM_CH-1:0] fire_flush,
+    input logic [NUM_CH-1:0] pend_en,
+    input rdm_pkg::rate_e pend_rate[NUM_CH],
+    input logic [2:0] pend_bank[NUM_CH],
+    input logic [31:0] pend_freq[NUM_CH],
 
-  input logic                 out_ready
+    input logic out_ready
 );
 
   import rdm_pkg::*;
 
   // INTERFACES
   rdm_sched_if #(.NUM_CH(NUM_CH)) sched ();
-  rdm_coef_if                     coef ();
-  rdm_chan_pwr_if                 out ();
+  rdm_coef_if coef ();
+  rdm_chan_pwr_if out ();
 
   assign coef.req   = 1'b0;
   assign coef.write = 1'b0;
@@ -35,16 +35,16 @@ module rdm_chan_formal #(
   rdm_overflow_if overflow ();
 
   rdm_chan #(
-    .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH)
   ) u_chan (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tdata (s_axis_tdata),
-    .sched        (sched),
-    .coef         (coef),
-    .out          (out),
-    .overflow     (overflow.chan)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tdata (s_axis_tdata),
+      .sched        (sched),
+      .coef         (coef),
+      .out          (out),
+      .overflow     (overflow.chan)
   );
 
   // RESET
@@ -54,12 +54,13 @@ module rdm_chan_formal #(
     started <= 1'b1;
   end
 
-  env_reset: assume property (@(posedge clk) rst_n == started);
+  env_reset :
+  assume property (@(posedge clk) rst_n == started);
 
   // CONTROL
   // Injections become due in the cycle after an accepted sample and clear when their marker
   // issues. A channel's enable changes only with its own marker.
-  logic [31:0]       sample_count;
+  logic [      31:0] sample_count;
   logic [NUM_CH-1:0] active_en;
   logic [NUM_CH-1:0] inject_due;
   logic [NUM_CH-1:0] inject_flush;

@@ -1,57 +1,57 @@
 // Apply handshake, shadow freeze and injection timing of the control unit, seen from its ports.
 module rdm_ctrl_apply_chk #(
-  parameter int unsigned NUM_CH = 48,
-  localparam int unsigned IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter  int unsigned NUM_CH = 48,
+    localparam int unsigned IDX_W  = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-  input logic                        clk,
-  input logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB
-  input logic                        psel,
-  input logic                        penable,
-  input logic                        pwrite,
-  // verilator lint_off UNUSEDSIGNAL
-  input logic [15:0]                 paddr,           // bits [1:0] are ignored
-  // verilator lint_on UNUSEDSIGNAL
-  input logic [31:0]                 pwdata,
-  input logic                        pready,
-  input logic                        pslverr,
-  input logic [4:0]                  irq_status,
+    // APB
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [15:0] paddr,      // bits [1:0] are ignored
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [31:0] pwdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic [ 4:0] irq_status,
 
-  // apply state and the command strobe of the sequencer
-  input rdm_pkg::apply_state_e       state [NUM_CH],
-  input logic                        cmd_done,
-  input logic                        store_write,
-  input logic [IDX_W-1:0]            store_ch,
+    // apply state and the command strobe of the sequencer
+    input rdm_pkg::apply_state_e             state      [NUM_CH],
+    input logic                              cmd_done,
+    input logic                              store_write,
+    input logic                  [IDX_W-1:0] store_ch,
 
-  // channelizer side
-  input logic                        sample_valid,
-  // verilator lint_off UNUSEDSIGNAL
-  input logic [31:0]                 sample_count,    // stamps are its low half
-  // verilator lint_on UNUSEDSIGNAL
-  input logic [NUM_CH-1:0]           active_en,
-  input logic [NUM_CH-1:0]           inject_due,
-  input logic                        inject_valid,
-  input logic [5:0]                  inject_ch,
+    // channelizer side
+    input logic              sample_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [      31:0] sample_count,  // stamps are its low half
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_CH-1:0] active_en,
+    input logic [NUM_CH-1:0] inject_due,
+    input logic              inject_valid,
+    input logic [       5:0] inject_ch,
 
-  // framer and output side
-  input logic                        report_valid,
-  input logic [5:0]                  report_ch,
-  input logic [15:0]                 report_stamp,
-  input logic                        retire_valid,
-  input logic [5:0]                  retire_ch,
+    // framer and output side
+    input logic        report_valid,
+    input logic [ 5:0] report_ch,
+    input logic [15:0] report_stamp,
+    input logic        retire_valid,
+    input logic [ 5:0] retire_ch,
 
-  // unit read ports of the shadow store: pwr, tim, frm
-  input logic [2:0]                  unit_gnt,
-  input logic [2:0][5:0]             unit_ch,
-  input logic [2:0][3:0]             unit_word,
-  input logic [2:0]                  unit_rvalid,
-  input logic [2:0][31:0]            unit_rdata
+    // unit read ports of the shadow store: pwr, tim, frm
+    input logic [2:0]       unit_gnt,
+    input logic [2:0][ 5:0] unit_ch,
+    input logic [2:0][ 3:0] unit_word,
+    input logic [2:0]       unit_rvalid,
+    input logic [2:0][31:0] unit_rdata
 );
 
   import rdm_pkg::*;
 
-  localparam int unsigned SET_WORDS = 12;            // shadow words the host can write
+  localparam int unsigned SET_WORDS = 12;  // shadow words the host can write
   localparam logic [13:0] COMMAND_WORD = 14'h0005;
 
   // WATCHED SHADOW WORDS
@@ -61,7 +61,7 @@ module rdm_ctrl_apply_chk #(
   localparam int unsigned MODEL_WORDS = 1;
 
   logic [IDX_W-1:0] watch_ch;
-  logic [3:0]       watch_word;
+  logic [      3:0] watch_word;
 
   always_ff @(posedge clk) begin
     watch_ch   <= watch_ch;
@@ -88,31 +88,31 @@ module rdm_ctrl_apply_chk #(
 `endif
 
   // APB ACCESSES
-  logic                 access_open;   // access phase started, not yet completed
-  logic                 access_first;
-  logic                 access_done;
-  apply_state_e         start_state_q [NUM_CH];
-  apply_state_e         start_state   [NUM_CH];
-  logic                 is_command;
-  logic                 is_shadow;
-  logic [5:0]           shadow_ch;
-  logic [IDX_W-1:0]     shadow_idx;
-  logic [3:0]           shadow_word;
-  logic                 write_ok;
-  logic                 write_refused;
-  logic [NUM_CH-1:0]    cmd_ok;        // accepted COMMAND of the channel completes
-  logic                 cmd_flush;
+  logic                      access_open;  // access phase started, not yet completed
+  logic                      access_first;
+  logic                      access_done;
+  apply_state_e              start_state_q                                           [NUM_CH];
+  apply_state_e              start_state                                             [NUM_CH];
+  logic                      is_command;
+  logic                      is_shadow;
+  logic         [       5:0] shadow_ch;
+  logic         [ IDX_W-1:0] shadow_idx;
+  logic         [       3:0] shadow_word;
+  logic                      write_ok;
+  logic                      write_refused;
+  logic         [NUM_CH-1:0] cmd_ok;  // accepted COMMAND of the channel completes
+  logic                      cmd_flush;
 
-  assign access_first  = psel && penable && !access_open;
-  assign access_done   = psel && penable && pready;
-  assign is_command    = paddr[15:2] == COMMAND_WORD;
-  assign cmd_flush     = pwdata[9];
-  assign shadow_ch     = paddr[12:7];
-  assign shadow_idx    = shadow_ch[IDX_W-1:0];
-  assign shadow_word   = paddr[5:2];
+  assign access_first = psel && penable && !access_open;
+  assign access_done = psel && penable && pready;
+  assign is_command = paddr[15:2] == COMMAND_WORD;
+  assign cmd_flush = pwdata[9];
+  assign shadow_ch = paddr[12:7];
+  assign shadow_idx = shadow_ch[IDX_W-1:0];
+  assign shadow_word = paddr[5:2];
   assign is_shadow     = (paddr[15:13] == 3'b010) && (32'(shadow_ch) < NUM_CH) && !paddr[6] &&
                          (shadow_word < 4'(SET_WORDS));
-  assign write_ok      = access_done && pwrite && !pslverr;
+  assign write_ok = access_done && pwrite && !pslverr;
   assign write_refused = access_done && pwrite && pslverr;
 
   always_ff @(posedge clk) begin
@@ -128,15 +128,15 @@ module rdm_ctrl_apply_chk #(
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      start_state[ch]  = access_first ? state[ch] : start_state_q[ch];
-      cmd_ok[ch]       = write_ok && is_command && (pwdata[5:0] == 6'(ch));
+      start_state[ch] = access_first ? state[ch] : start_state_q[ch];
+      cmd_ok[ch]      = write_ok && is_command && (pwdata[5:0] == 6'(ch));
     end
   end
 
   // SHADOW MODEL
-  logic [31:0]            written_value   [MODEL_WORDS];
+  logic [           31:0] written_value   [MODEL_WORDS];
   logic [MODEL_WORDS-1:0] written_known;
-  logic [31:0]            committed_value [MODEL_WORDS];
+  logic [           31:0] committed_value [MODEL_WORDS];
   logic [MODEL_WORDS-1:0] committed_known;
 
   always_ff @(posedge clk) begin
@@ -151,10 +151,16 @@ module rdm_ctrl_apply_chk #(
       for (int ch = 0; ch < NUM_CH; ch++) begin
         for (int word = 0; word < SET_WORDS; word++) begin
           if (cmd_ok[ch] && watched(IDX_W'(ch), 4'(word))) begin
-            committed_value[model_index(IDX_W'(ch), 4'(word))] <=
-                written_value[model_index(IDX_W'(ch), 4'(word))];
-            committed_known[model_index(IDX_W'(ch), 4'(word))] <=
-                written_known[model_index(IDX_W'(ch), 4'(word))];
+            committed_value[model_index(
+                IDX_W'(ch), 4'(word)
+            )] <= written_value[model_index(
+                IDX_W'(ch), 4'(word)
+            )];
+            committed_known[model_index(
+                IDX_W'(ch), 4'(word)
+            )] <= written_known[model_index(
+                IDX_W'(ch), 4'(word)
+            )];
           end
         end
       end
@@ -163,7 +169,7 @@ module rdm_ctrl_apply_chk #(
 
   // Read data returns two cycles after the grant on each unit port.
   logic [1:0][2:0] probe;
-  int unsigned  probe_index [2][3];
+  int unsigned probe_index[2][3];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,10 +177,11 @@ module rdm_ctrl_apply_chk #(
       probe[1] <= '0;
     end else begin
       for (int unit = 0; unit < 3; unit++) begin
-        probe[0][unit] <= unit_gnt[unit] && (32'(unit_ch[unit]) < NUM_CH) &&
-                          watched(unit_ch[unit][IDX_W-1:0], unit_word[unit]) &&
-                          (state[unit_ch[unit][IDX_W-1:0]] != AP_IDLE) &&
-                          committed_known[model_index(unit_ch[unit][IDX_W-1:0], unit_word[unit])];
+        probe[0][unit] <= unit_gnt[unit] && (32'(unit_ch[unit]) < NUM_CH) && watched(
+            unit_ch[unit][IDX_W-1:0], unit_word[unit]
+        ) && (state[unit_ch[unit][IDX_W-1:0]] != AP_IDLE) && committed_known[model_index(
+            unit_ch[unit][IDX_W-1:0], unit_word[unit]
+        )];
         probe_index[0][unit] <= model_index(unit_ch[unit][IDX_W-1:0], unit_word[unit]);
       end
       probe[1]       <= probe[0];
@@ -187,7 +194,7 @@ module rdm_ctrl_apply_chk #(
   logic [NUM_CH-1:0] inject_here;
   logic [NUM_CH-1:0] report_here;
   logic [NUM_CH-1:0] retire_here;
-  logic [NUM_CH-1:0] owed;            // a marker is owed to an accepted command
+  logic [NUM_CH-1:0] owed;  // a marker is owed to an accepted command
   logic [NUM_CH-1:0] due_q;
 
   always_comb begin
@@ -215,18 +222,18 @@ module rdm_ctrl_apply_chk #(
   end
 
   // INJECTION TIMING
-  logic [NUM_CH-1:0] direct_armed;    // flush or disabled commit, due at the next sample
+  logic [NUM_CH-1:0] direct_armed;  // flush or disabled commit, due at the next sample
   logic [NUM_CH-1:0] park_armed;
-  logic [15:0]       park_target [NUM_CH];
+  logic [      15:0] park_target                                                          [NUM_CH];
   logic [NUM_CH-1:0] park_late;
-  logic [NUM_CH-1:0] report_q;        // report met WAIT_IDLE
-  logic [15:0]       report_stamp_q;
-  logic [15:0]       report_count_q;
+  logic [NUM_CH-1:0] report_q;  // report met WAIT_IDLE
+  logic [      15:0] report_stamp_q;
+  logic [      15:0] report_count_q;
   logic              report_sample_q;
   logic [NUM_CH-1:0] cmd_ok_q;
-  logic [NUM_CH-1:0] park_taken;      // WAIT_IDLE left on a report
+  logic [NUM_CH-1:0] park_taken;  // WAIT_IDLE left on a report
   logic [NUM_CH-1:0] direct_now;
-  logic [15:0]       taken_target;
+  logic [      15:0] taken_target;
   logic              taken_late;
   logic [NUM_CH-1:0] due_from_direct;  // the sample of this cycle is the injection sample
   logic [NUM_CH-1:0] due_from_park;
@@ -236,8 +243,8 @@ module rdm_ctrl_apply_chk #(
   logic [NUM_CH-1:0] park_immediate;
   logic [NUM_CH-1:0] expect_park;
 
-  assign taken_target   = report_stamp_q + 16'(D_APPLY);
-  assign taken_late     = (taken_target - report_count_q) >= 16'h8000;
+  assign taken_target = report_stamp_q + 16'(D_APPLY);
+  assign taken_late   = (taken_target - report_count_q) >= 16'h8000;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -261,7 +268,7 @@ module rdm_ctrl_apply_chk #(
     for (int ch = 0; ch < NUM_CH; ch++) begin
       park_immediate[ch] = park_taken[ch] && report_sample_q &&
                            (taken_late || report_count_q == taken_target);
-      expect_park[ch]    = expect_park_q[ch] || park_immediate[ch];
+      expect_park[ch] = expect_park_q[ch] || park_immediate[ch];
     end
   end
 
@@ -275,7 +282,7 @@ module rdm_ctrl_apply_chk #(
       expect_direct_q <= '0;
       expect_park_q   <= '0;
     end else begin
-      cmd_ok_q      <= cmd_ok;
+      cmd_ok_q <= cmd_ok;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         report_q[ch]        <= report_here[ch] && (state[ch] == AP_WAIT_IDLE);
         expect_direct_q[ch] <= due_from_direct[ch];
@@ -323,8 +330,8 @@ module rdm_ctrl_apply_chk #(
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      command_bad[ch] = cmd_ok[ch] && !(command_allowed(start_state[ch], cmd_flush) &&
-                                        command_allowed(state[ch], cmd_flush));
+      command_bad[ch] = cmd_ok[ch] &&
+          !(command_allowed(start_state[ch], cmd_flush) && command_allowed(state[ch], cmd_flush));
     end
   end
 
@@ -333,9 +340,9 @@ module rdm_ctrl_apply_chk #(
   // D_APPLY + 1 of the wait after a park report, and before the second after a direct command.
   localparam int unsigned WAITED_W = 8;
 
-  logic [WAITED_W-1:0] waited [NUM_CH];
-  logic [NUM_CH-1:0]   direct_wait;
-  logic [NUM_CH-1:0]   progress_bad;
+  logic [WAITED_W-1:0] waited[NUM_CH];
+  logic [NUM_CH-1:0] direct_wait;
+  logic [NUM_CH-1:0] progress_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -368,17 +375,17 @@ module rdm_ctrl_apply_chk #(
 
 `ifdef FORMAL
   // STATE STEPS
-  apply_state_e      expect_q [NUM_CH];
-  logic              stepped;
+  apply_state_e expect_q[NUM_CH];
+  logic         stepped;
 
   function automatic apply_state_e next_state(apply_state_e now, logic command, logic flush,
                                               logic enabled, logic report, logic inject,
                                               logic retire);
     case (now)
-      AP_IDLE:        return !command ? AP_IDLE : (!flush && enabled) ? AP_WAIT_IDLE : AP_WAIT_INJECT;
-      AP_WAIT_IDLE:   return (command || report) ? AP_WAIT_INJECT : AP_WAIT_IDLE;
+      AP_IDLE: return !command ? AP_IDLE : (!flush && enabled) ? AP_WAIT_IDLE : AP_WAIT_INJECT;
+      AP_WAIT_IDLE: return (command || report) ? AP_WAIT_INJECT : AP_WAIT_IDLE;
       AP_WAIT_INJECT: return inject ? AP_IN_FLIGHT : AP_WAIT_INJECT;
-      default:        return retire ? AP_IDLE : AP_IN_FLIGHT;
+      default: return retire ? AP_IDLE : AP_IN_FLIGHT;
     endcase
   endfunction
 
@@ -389,8 +396,15 @@ module rdm_ctrl_apply_chk #(
       stepped <= 1'b1;
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      expect_q[ch] <= next_state(state[ch], cmd_ok[ch], cmd_flush, active_en[ch], report_here[ch],
-                                 inject_here[ch], retire_here[ch]);
+      expect_q[ch] <= next_state(
+          state[ch],
+          cmd_ok[ch],
+          cmd_flush,
+          active_en[ch],
+          report_here[ch],
+          inject_here[ch],
+          retire_here[ch]
+      );
     end
   end
 
@@ -436,7 +450,7 @@ module rdm_ctrl_apply_chk #(
   end
 
   // DELAYED EVENTS
-  logic [2:0]        read_bad;
+  logic [       2:0] read_bad;
   logic [NUM_CH-1:0] late_taken_q;
   logic [NUM_CH-1:0] retire_q;
   logic [NUM_CH-1:0] retire_q2;
@@ -487,19 +501,32 @@ module rdm_ctrl_apply_chk #(
                 (store_write && state[store_ch] != AP_IDLE);
   end
 
-  shadow_write_idle: assert property (@(posedge clk) disable iff (!rst_n) !write_bad);
-  loaded_set:        assert property (@(posedge clk) disable iff (!rst_n) read_bad == '0);
-  one_marker:        assert property (@(posedge clk) disable iff (!rst_n) marker_bad == '0);
-  state_sequence:    assert property (@(posedge clk) disable iff (!rst_n) sequence_bad == '0);
-  refused_no_change: assert property (@(posedge clk) disable iff (!rst_n) cmd_done == (cmd_ok != '0));
-  due_after_flush:   assert property (@(posedge clk) disable iff (!rst_n) flush_due_bad == '0);
-  due_after_park:    assert property (@(posedge clk) disable iff (!rst_n) park_due_bad == '0);
-  due_only_expected: assert property (@(posedge clk) disable iff (!rst_n) unexpected_due == '0);
-  late_report_flag:  assert property (@(posedge clk) disable iff (!rst_n) late_flag_bad == '0);
-  report_not_lost:   assert property (@(posedge clk) disable iff (!rst_n) report_lost == '0);
-  retire_to_idle:    assert property (@(posedge clk) disable iff (!rst_n) apply_done_bad == '0);
-  marker_handoff:    assert property (@(posedge clk) disable iff (!rst_n) handoff_bad == '0);
-  progress:          assert property (@(posedge clk) disable iff (!rst_n) progress_bad == '0);
+  shadow_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_bad);
+  loaded_set :
+  assert property (@(posedge clk) disable iff (!rst_n) read_bad == '0);
+  one_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_bad == '0);
+  state_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) sequence_bad == '0);
+  refused_no_change :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_done == (cmd_ok != '0));
+  due_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_due_bad == '0);
+  due_after_park :
+  assert property (@(posedge clk) disable iff (!rst_n) park_due_bad == '0);
+  due_only_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) unexpected_due == '0);
+  late_report_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) late_flag_bad == '0);
+  report_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) report_lost == '0);
+  retire_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_done_bad == '0);
+  marker_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_bad == '0);
+  progress :
+  assert property (@(posedge clk) disable iff (!rst_n) progress_bad == '0);
 
   // INDUCTION HELPERS
   // These tie the model above to the wait counters of the sequencer, so that k-induction closes on
@@ -509,14 +536,14 @@ module rdm_ctrl_apply_chk #(
   assign count_low = sample_count[15:0];
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_help
-    logic [6:0]  wait_left;
+    logic [ 6:0] wait_left;
     logic [15:0] armed_left;
     logic [15:0] taken_left;
     logic        armed_ok;
     logic        taken_ok;
     logic        wait_ok;
 
-    assign wait_left  = u_apply.g_ch[ch].wait_samples;
+    assign wait_left = u_apply.g_ch[ch].wait_samples;
     assign armed_left = park_target[ch] - count_low;
     assign taken_left = taken_target - count_low;
     assign armed_ok   = !park_armed[ch] ||
@@ -534,9 +561,12 @@ module rdm_ctrl_apply_chk #(
                         (!inject_due[ch] || (state[ch] == AP_WAIT_INJECT && !park_armed[ch])) &&
                         (!(park_taken[ch] && taken_late) || u_apply.late_report);
 
-    helper_park:  assert property (@(posedge clk) disable iff (!rst_n) armed_ok && taken_ok);
-    helper_wait:  assert property (@(posedge clk) disable iff (!rst_n) wait_ok);
-    helper_owed:  assert property (@(posedge clk) disable iff (!rst_n)
+    helper_park :
+    assert property (@(posedge clk) disable iff (!rst_n) armed_ok && taken_ok);
+    helper_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_ok);
+    helper_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
                                    owed[ch] == (state[ch] inside {AP_WAIT_IDLE, AP_WAIT_INJECT}));
 
     // Samples waited and samples left add up to the distance of the park report.
@@ -550,7 +580,8 @@ module rdm_ctrl_apply_chk #(
                                (32'(waited[ch]) <= D_APPLY) :
                                (32'(waited[ch]) + 32'(wait_left) < D_APPLY)));
 
-    helper_progress: assert property (@(posedge clk) disable iff (!rst_n) progress_ok);
+    helper_progress :
+    assert property (@(posedge clk) disable iff (!rst_n) progress_ok);
   end
 
   // The watched store word follows the model, and a unit read of it carries the committed value
@@ -558,18 +589,20 @@ module rdm_ctrl_apply_chk #(
   localparam int unsigned STORE_A_W = IDX_W + 4;
 
   logic [STORE_A_W-1:0] watch_addr;
-  logic [31:0]          store_expect;
+  logic [         31:0] store_expect;
   logic                 store_ok;
   logic                 frozen_ok;
   logic                 request_ok;
-  logic [2:0]           pipe_ok;
+  logic [          2:0] pipe_ok;
 
-  assign watch_addr    = {watch_ch, watch_word};
-  logic                 store_pending;  // accepted write of the watched word waits for PREADY
+  assign watch_addr = {watch_ch, watch_word};
+  logic store_pending;  // accepted write of the watched word waits for PREADY
 
   assign store_pending = u_regs.apb_state == 4'd9 && !u_regs.done_error && u_regs.req_write &&
-                         is_shadow && pwrite && watched(shadow_idx, shadow_word);
-  assign store_expect  = store_pending ? pwdata : written_value[0];
+                         is_shadow && pwrite && watched(
+      shadow_idx, shadow_word
+  );
+  assign store_expect = store_pending ? pwdata : written_value[0];
   assign store_ok      = !(written_known[0] || store_pending) ||
                          u_shadow.u_store.g_flop.mem[watch_addr] == store_expect;
   assign frozen_ok     = !committed_known[0] || state[watch_ch] == AP_IDLE || watch_word >= 4'(SET_WORDS) ||
@@ -608,99 +641,129 @@ module rdm_ctrl_apply_chk #(
                          ((u_regs.apb_state == 4'd1 && !u_regs.req_write) || u_regs.apb_state == 4'd9 ||
                           host_reads == '0);
 
-  helper_store: assert property (@(posedge clk) disable iff (!rst_n)
+  helper_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                  store_ok && frozen_ok && request_ok && host_read_ok &&
                                  u_shadow.last_unit != 2'd3);
-  helper_pipe:  assert property (@(posedge clk) disable iff (!rst_n) pipe_ok == '1);
+  helper_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_ok == '1);
 
   // REACHABILITY
-  cover_loaded_read: cover property (@(posedge clk) disable iff (!rst_n) probe[1] != '0);
-  cover_flush_due:   cover property (@(posedge clk) disable iff (!rst_n) (expect_direct_q & due_rise) != '0);
-  cover_park_due:    cover property (@(posedge clk) disable iff (!rst_n) (expect_park & due_rise) != '0);
-  cover_late_report: cover property (@(posedge clk) disable iff (!rst_n) late_taken_q != '0);
-  cover_retire:      cover property (@(posedge clk) disable iff (!rst_n) retire_q2 != '0);
-  cover_refused:     cover property (@(posedge clk) disable iff (!rst_n) write_refused && is_command);
+  cover_loaded_read :
+  cover property (@(posedge clk) disable iff (!rst_n) probe[1] != '0);
+  cover_flush_due :
+  cover property (@(posedge clk) disable iff (!rst_n) (expect_direct_q & due_rise) != '0);
+  cover_park_due :
+  cover property (@(posedge clk) disable iff (!rst_n) (expect_park & due_rise) != '0);
+  cover_late_report :
+  cover property (@(posedge clk) disable iff (!rst_n) late_taken_q != '0);
+  cover_retire :
+  cover property (@(posedge clk) disable iff (!rst_n) retire_q2 != '0);
+  cover_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) write_refused && is_command);
 `else
   // SIMULATION PROPERTIES
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n); shadow_write_idle :
+  assert property (write_ok && is_shadow |-> start_state[shadow_idx] == AP_IDLE)
+  else $error("rdm_ctrl: shadow write to channel %0d accepted outside IDLE", shadow_ch);
 
-  shadow_write_idle: assert property (
-      write_ok && is_shadow |-> start_state[shadow_idx] == AP_IDLE)
-    else $error("rdm_ctrl: shadow write to channel %0d accepted outside IDLE", shadow_ch);
-
-  shadow_store_idle: assert property (store_write |-> state[store_ch] == AP_IDLE)
-    else $error("rdm_ctrl: shadow store of channel %0d written outside IDLE", store_ch);
+  shadow_store_idle :
+  assert property (store_write |-> state[store_ch] == AP_IDLE)
+  else $error("rdm_ctrl: shadow store of channel %0d written outside IDLE", store_ch);
 
   for (genvar unit = 0; unit < 3; unit++) begin : g_unit
-    loaded_set: assert property (
+    loaded_set :
+    assert property (
         probe[1][unit] |-> unit_rvalid[unit] &&
                            unit_rdata[unit] == committed_value[probe_index[1][unit]])
-      else $error("rdm_ctrl: unit port %0d read a shadow word other than the committed one", unit);
+    else $error("rdm_ctrl: unit port %0d read a shadow word other than the committed one", unit);
   end
 
-  refused_no_change: assert property (cmd_done == (cmd_ok != '0))
-    else $error("rdm_ctrl: apply sequencer command without an accepted COMMAND, or the reverse");
+  refused_no_change :
+  assert property (cmd_done == (cmd_ok != '0))
+  else $error("rdm_ctrl: apply sequencer command without an accepted COMMAND, or the reverse");
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
-    one_marker: assert property (inject_here[ch] || inject_due[ch] |-> owed[ch])
-      else $error("rdm_ctrl: channel %0d marker without an accepted command, or a second one", ch);
+    one_marker :
+    assert property (inject_here[ch] || inject_due[ch] |-> owed[ch])
+    else $error("rdm_ctrl: channel %0d marker without an accepted command, or a second one", ch);
 
-    state_idle: assert property (state[ch] == AP_IDLE && !cmd_ok[ch] |=> state[ch] == AP_IDLE)
-      else $error("rdm_ctrl: channel %0d left IDLE without a command", ch);
+    state_idle :
+    assert property (state[ch] == AP_IDLE && !cmd_ok[ch] |=> state[ch] == AP_IDLE)
+    else $error("rdm_ctrl: channel %0d left IDLE without a command", ch);
 
-    state_commit: assert property (
-        state[ch] == AP_IDLE && cmd_ok[ch] |=>
-        state[ch] == (($past(cmd_flush) || !$past(active_en[ch])) ? AP_WAIT_INJECT : AP_WAIT_IDLE))
-      else $error("rdm_ctrl: channel %0d took the wrong state on a command", ch);
+    state_commit :
+    assert property (state[ch] == AP_IDLE && cmd_ok[ch] |=> state[ch] == (($past(
+        cmd_flush
+    ) || !$past(
+        active_en[ch]
+    )) ? AP_WAIT_INJECT : AP_WAIT_IDLE))
+    else $error("rdm_ctrl: channel %0d took the wrong state on a command", ch);
 
-    state_wait_idle: assert property (
+    state_wait_idle :
+    assert property (
         state[ch] == AP_WAIT_IDLE && (cmd_ok[ch] || report_here[ch]) |=> state[ch] == AP_WAIT_INJECT)
-      else $error("rdm_ctrl: channel %0d missed a park report or flush", ch);
+    else $error("rdm_ctrl: channel %0d missed a park report or flush", ch);
 
-    state_park_hold: assert property (
+    state_park_hold :
+    assert property (
         state[ch] == AP_WAIT_IDLE && !cmd_ok[ch] && !report_here[ch] |=> state[ch] == AP_WAIT_IDLE)
-      else $error("rdm_ctrl: channel %0d left WAIT_IDLE without a report or flush", ch);
+    else $error("rdm_ctrl: channel %0d left WAIT_IDLE without a report or flush", ch);
 
-    state_inject: assert property (
-        state[ch] == AP_WAIT_INJECT |=> state[ch] == ($past(inject_here[ch]) ? AP_IN_FLIGHT : AP_WAIT_INJECT))
-      else $error("rdm_ctrl: channel %0d left WAIT_INJECT without its marker", ch);
+    state_inject :
+    assert property (state[ch] == AP_WAIT_INJECT |=> state[ch] == ($past(
+        inject_here[ch]
+    ) ? AP_IN_FLIGHT : AP_WAIT_INJECT))
+    else $error("rdm_ctrl: channel %0d left WAIT_INJECT without its marker", ch);
 
-    state_in_flight: assert property (
-        state[ch] == AP_IN_FLIGHT |=> state[ch] == ($past(retire_here[ch]) ? AP_IDLE : AP_IN_FLIGHT))
-      else $error("rdm_ctrl: channel %0d left IN_FLIGHT without its retirement", ch);
+    state_in_flight :
+    assert property (state[ch] == AP_IN_FLIGHT |=> state[ch] == ($past(
+        retire_here[ch]
+    ) ? AP_IDLE : AP_IN_FLIGHT))
+    else $error("rdm_ctrl: channel %0d left IN_FLIGHT without its retirement", ch);
 
-    command_state: assert property (!command_bad[ch])
-      else $error("rdm_ctrl: channel %0d accepted a command in a state that refuses it", ch);
+    command_state :
+    assert property (!command_bad[ch])
+    else $error("rdm_ctrl: channel %0d accepted a command in a state that refuses it", ch);
 
-    due_after_flush: assert property (due_from_direct[ch] |=> due_rise[ch])
-      else $error("rdm_ctrl: channel %0d marker not due at the sample after its command", ch);
+    due_after_flush :
+    assert property (due_from_direct[ch] |=> due_rise[ch])
+    else $error("rdm_ctrl: channel %0d marker not due at the sample after its command", ch);
 
-    due_after_park: assert property (expect_park[ch] |-> due_rise[ch])
-      else $error("rdm_ctrl: channel %0d marker not due at its injection sample", ch);
+    due_after_park :
+    assert property (expect_park[ch] |-> due_rise[ch])
+    else $error("rdm_ctrl: channel %0d marker not due at its injection sample", ch);
 
-    due_only_expected: assert property (due_rise[ch] |-> expect_direct_q[ch] || expect_park[ch])
-      else $error("rdm_ctrl: channel %0d marker due at an unexpected sample", ch);
+    due_only_expected :
+    assert property (due_rise[ch] |-> expect_direct_q[ch] || expect_park[ch])
+    else $error("rdm_ctrl: channel %0d marker due at an unexpected sample", ch);
 
-    late_report_flag: assert property (park_taken[ch] && taken_late |=> irq_status[IRQ_INTERNAL_OVERFLOW])
-      else $error("rdm_ctrl: channel %0d late park report did not set INTERNAL_OVERFLOW", ch);
+    late_report_flag :
+    assert property (park_taken[ch] && taken_late |=> irq_status[IRQ_INTERNAL_OVERFLOW])
+    else $error("rdm_ctrl: channel %0d late park report did not set INTERNAL_OVERFLOW", ch);
 
-    report_not_lost: assert property (!report_lost[ch])
-      else $error("rdm_ctrl: channel %0d park report ignored without an accepted flush", ch);
+    report_not_lost :
+    assert property (!report_lost[ch])
+    else $error("rdm_ctrl: channel %0d park report ignored without an accepted flush", ch);
 
-    retire_to_idle: assert property (retire_here[ch] && state[ch] == AP_IN_FLIGHT |=> ##1 irq_status[IRQ_APPLY_DONE])
-      else $error("rdm_ctrl: channel %0d retirement did not raise APPLY_DONE", ch);
+    retire_to_idle :
+    assert property (retire_here[ch] && state[ch] == AP_IN_FLIGHT |=> ##1 irq_status[IRQ_APPLY_DONE])
+    else $error("rdm_ctrl: channel %0d retirement did not raise APPLY_DONE", ch);
 
-    progress: assert property (!progress_bad[ch])
-      else $error("rdm_ctrl: channel %0d marker not issued within its bound of samples", ch);
+    progress :
+    assert property (!progress_bad[ch])
+    else $error("rdm_ctrl: channel %0d marker not issued within its bound of samples", ch);
 
-    marker_handoff_due: assert property (inject_here[ch] |=> !inject_due[ch])
-      else $error("rdm_ctrl: channel %0d injection still due after its marker", ch);
+    marker_handoff_due :
+    assert property (inject_here[ch] |=> !inject_due[ch])
+    else $error("rdm_ctrl: channel %0d injection still due after its marker", ch);
 
-    marker_handoff_enable: assert property (!inject_here[ch] |=> $stable(active_en[ch]))
-      else $error("rdm_ctrl: channel %0d enable changed without its marker", ch);
+    marker_handoff_enable :
+    assert property (!inject_here[ch] |=> $stable(active_en[ch]))
+    else $error("rdm_ctrl: channel %0d enable changed without its marker", ch);
   end
 `endif
 

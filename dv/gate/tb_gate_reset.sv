@@ -3,12 +3,12 @@
 module tb_gate_reset;
 
   localparam int unsigned RESET_CYCLES = 16;
-  localparam int unsigned IDLE_CYCLES  = 500;
-  localparam int unsigned APB_TIMEOUT  = 64;
-  localparam logic [31:0] ID_VALUE     = 32'h5244_4D01;
-  localparam logic [15:0] ID_ADDR      = 16'h0000;
-  localparam logic [15:0] BUILD_ADDR   = 16'h0004;
-  localparam logic [7:0]  NUM_CH       = 8'd8;
+  localparam int unsigned IDLE_CYCLES = 500;
+  localparam int unsigned APB_TIMEOUT = 64;
+  localparam logic [31:0] ID_VALUE = 32'h5244_4D01;
+  localparam logic [15:0] ID_ADDR = 16'h0000;
+  localparam logic [15:0] BUILD_ADDR = 16'h0004;
+  localparam logic [7:0] NUM_CH = 8'd8;
 
   logic        clk = 1'b0;
   logic        rst_n;
@@ -24,8 +24,8 @@ module tb_gate_reset;
   logic        pwrite;
   logic [15:0] paddr;
   logic [31:0] pwdata;
-  logic [3:0]  pstrb;
-  logic [2:0]  pprot;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
@@ -34,26 +34,26 @@ module tb_gate_reset;
   int unsigned errors = 0;
 
   rdm_top u_top (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tdata (s_axis_tdata),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tuser (m_axis_tuser),
-    .m_axis_tlast (m_axis_tlast),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .paddr        (paddr),
-    .pwdata       (pwdata),
-    .pstrb        (pstrb),
-    .pprot        (pprot),
-    .prdata       (prdata),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .irq          (irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tdata (s_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq)
   );
 
   always #8.138 clk = ~clk;
@@ -71,9 +71,9 @@ module tb_gate_reset;
   task automatic apb_read(input logic [15:0] addr, output logic [31:0] data);
     int unsigned waited = 0;
     @(posedge clk);
-    psel    <= 1'b1;
-    paddr   <= addr;
-    pwrite  <= 1'b0;
+    psel   <= 1'b1;
+    paddr  <= addr;
+    pwrite <= 1'b0;
     @(posedge clk);
     penable <= 1'b1;
     do begin

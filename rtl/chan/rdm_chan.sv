@@ -4,14 +4,14 @@ module rdm_chan
 #(
     parameter int unsigned NUM_CH = 48
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         s_axis_tvalid,
-    input  logic                  [31:0] s_axis_tdata,   // [15:0] I, [31:16] Q
-           rdm_sched_if.chan             sched,
-           rdm_coef_if.ram               coef,
-           rdm_chan_pwr_if.source        out,
-           rdm_overflow_if.chan          overflow
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         s_axis_tvalid,
+    input logic                  [31:0] s_axis_tdata,   // [15:0] I, [31:16] Q
+          rdm_sched_if.chan             sched,
+          rdm_coef_if.ram               coef,
+          rdm_chan_pwr_if.source        out,
+          rdm_overflow_if.chan          overflow
 );
 
   // Worst case of the FIR queue: every channel's CIC output lands in one sweep and each starts a
@@ -149,11 +149,11 @@ module rdm_chan
   // COEFFICIENTS
   localparam int unsigned COEF_A_W = BANK_W + $clog2(FIR_TAPS / FIR_LANES);
 
-  logic                coef_read;
-  logic [COEF_A_W-1:0] coef_addr;
+  logic                        coef_read;
+  logic [        COEF_A_W-1:0] coef_addr;
   logic [FIR_LANES*COEF_W-1:0] coef_data;
   // verilator lint_off UNUSEDSIGNAL
-  logic                host_access;  // read by the bound checker
+  logic                        host_access;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
   rdm_chan_coef u_coef (

@@ -9,18 +9,18 @@ module rdm_chan_coef
     input logic rst_n,
 
     // FIR read, data two cycles later
-    input  logic                fir_read,
-    input  logic [  ADDR_W-1:0] fir_addr,
+    input  logic                        fir_read,
+    input  logic [          ADDR_W-1:0] fir_addr,
     output logic [FIR_LANES*COEF_W-1:0] fir_data,
 
     // host
-    input  logic                     host_req,
-    input  logic                     host_write,
-    input  logic        [BANK_W-1:0] host_bank,
+    input  logic                        host_req,
+    input  logic                        host_write,
+    input  logic        [   BANK_W-1:0] host_bank,
     input  logic        [FIR_TAP_W-1:0] host_tap,
-    input  logic signed [COEF_W-1:0] host_wdata,
-    output logic                     host_ack,
-    output logic signed [COEF_W-1:0] host_rdata,
+    input  logic signed [   COEF_W-1:0] host_wdata,
+    output logic                        host_ack,
+    output logic signed [   COEF_W-1:0] host_rdata,
 
     output logic host_access  // the host holds the RAM this cycle
 );

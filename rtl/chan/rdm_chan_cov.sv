@@ -5,15 +5,15 @@ module rdm_chan_cov
     parameter int unsigned NUM_CH        = 48,
     parameter int unsigned QUEUE_LEVEL_W = 8
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               pop,
-    input logic               head_data,
-    input logic               head_apply,
-    input logic               head_flush,
-    input rate_e              head_rate,
-    input logic [QUEUE_LEVEL_W-1:0] level,
-    input logic               overrun
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      pop,
+    input logic                      head_data,
+    input logic                      head_apply,
+    input logic                      head_flush,
+    input rate_e                     head_rate,
+    input logic  [QUEUE_LEVEL_W-1:0] level,
+    input logic                      overrun
 );
 
   logic fir_job;
@@ -45,7 +45,7 @@ module rdm_chan_cov
 endmodule
 
 bind rdm_chan rdm_chan_cov #(
-    .NUM_CH (NUM_CH),
+    .NUM_CH       (NUM_CH),
     .QUEUE_LEVEL_W(QUEUE_LEVEL_W)
 ) u_cov (
     .clk       (clk),

@@ -29,7 +29,7 @@ module rdm_chan_fifo #(
   logic [  ADDR_W:0] stored_kept;
   logic [  ADDR_W:0] stored_read;
 
-  assign full = stored == (ADDR_W + 1)'(DEPTH);
+  assign full  = stored == (ADDR_W + 1)'(DEPTH);
   assign write = push && !full;
 
   // Both counts are ready before the late read decision picks one.
@@ -67,7 +67,7 @@ module rdm_chan_fifo #(
 
   // Reads in flight count against the prefetch space, so the stage never overflows. The test
   // is made on flops with the pop applied last, because pop arrives late in the cycle.
-  assign ram_read  = (stored != '0) && ((claimed < 3'd3) || (take && claimed == 3'd3));
+  assign ram_read = (stored != '0) && ((claimed < 3'd3) || (take && claimed == 3'd3));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

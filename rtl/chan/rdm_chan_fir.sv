@@ -22,8 +22,8 @@ module rdm_chan_fir
     output logic                      pop,
 
     // coefficient RAM
-    output logic                     coef_read,
-    output logic [    BANK_W+BEAT_W-1:0] coef_addr,
+    output logic                        coef_read,
+    output logic [   BANK_W+BEAT_W-1:0] coef_addr,
     input  logic [FIR_LANES*COEF_W-1:0] coef_data,
 
     // output items
@@ -147,11 +147,11 @@ module rdm_chan_fir
   end
 
   // CONTEXT UPDATE
-  fir_ctx_t       ctx;
-  logic     [2:0] phase_mask;
+  fir_ctx_t              ctx;
+  logic     [       2:0] phase_mask;
   logic     [BEAT_W-1:0] last_beat;
-  logic           trigger;
-  logic     [1:0] out_count;
+  logic                  trigger;
+  logic     [       1:0] out_count;
 
   assign ctx = fwd_hit ? fwd_ctx : ctx_rd_data;
 
@@ -207,12 +207,12 @@ module rdm_chan_fir
   // DELAY LINE
   // Bank b holds the ring indices equal to b modulo 4. The four taps of a beat are four
   // consecutive ring indices, so each bank serves exactly one of them.
-  logic [ FIR_LANES-1:0] line_write;
-  logic [  LINE_A_W-1:0] line_write_addr;
-  logic [    LINE_W-1:0] line_write_data;
-  logic                  beat_mac;
-  logic [  LINE_A_W-1:0] line_read_addr[FIR_LANES];
-  logic [    LINE_W-1:0] line_data     [FIR_LANES];
+  logic [FIR_LANES-1:0] line_write;
+  logic [ LINE_A_W-1:0] line_write_addr;
+  logic [   LINE_W-1:0] line_write_data;
+  logic                 beat_mac;
+  logic [ LINE_A_W-1:0] line_read_addr  [FIR_LANES];
+  logic [   LINE_W-1:0] line_data       [FIR_LANES];
 
   assign line_write_addr = {b_ch[CH_ADDR_W-1:0], ctx.wp[RING_W-1:LANE_W]};
   assign line_write_data = {b_q, b_i};
@@ -272,8 +272,7 @@ module rdm_chan_fir
       job_bank  <= ctx.bank;
       job_last  <= last_beat;
       for (int unsigned bank = 0; bank < FIR_LANES; bank++) begin
-        job_row[bank] <= ctx.wp[RING_W-1:LANE_W]
-            - ROW_W'(LANE_W'(bank) > ctx.wp[LANE_W-1:0]);
+        job_row[bank] <= ctx.wp[RING_W-1:LANE_W] - ROW_W'(LANE_W'(bank) > ctx.wp[LANE_W-1:0]);
       end
     end
   end
@@ -300,8 +299,8 @@ module rdm_chan_fir
     logic                 apply;
     logic                 first;
     logic                 last;
-    logic [LANE_W-1:0]    rotate;  // bank of tap 4p
-    logic [FIR_LANES-1:0] use_tap; // tap 4p + lane is within the fill
+    logic [LANE_W-1:0]    rotate;   // bank of tap 4p
+    logic [FIR_LANES-1:0] use_tap;  // tap 4p + lane is within the fill
     logic [CH_W-1:0]      ch;
     logic [STAMP_W-1:0]   stamp;
     logic                 flush;
@@ -349,9 +348,9 @@ module rdm_chan_fir
   localparam int unsigned OPERANDS = 2 * FIR_LANES;  // I and Q of every lane
 
   logic signed [COEF_W-1:0] operand_coef  [FIR_LANES];
-  logic signed [SAMP_W-1:0] operand_sample[OPERANDS];   // lane l: I at 2l, Q at 2l + 1
-  logic signed [PART_W-1:0] part_upper    [OPERANDS];
-  logic signed [PART_W-1:0] part_lower    [OPERANDS];
+  logic signed [SAMP_W-1:0] operand_sample[ OPERANDS];  // lane l: I at 2l, Q at 2l + 1
+  logic signed [PART_W-1:0] part_upper    [ OPERANDS];
+  logic signed [PART_W-1:0] part_lower    [ OPERANDS];
 
   // Lane l takes its tap from bank (rotate - l) mod 4. Taps outside the fill read as zero, so a
   // restarted channel sees an empty line. Operands are registered ahead of the multipliers, so
@@ -360,7 +359,7 @@ module rdm_chan_fir
 
   always_comb begin
     for (int unsigned lane = 0; lane < FIR_LANES; lane++) begin
-      lane_sample[lane] = line_data[LANE_W'(beat_pipe[2].rotate - LANE_W'(lane))];
+      lane_sample[lane] = line_data[LANE_W'(beat_pipe[2].rotate-LANE_W'(lane))];
       if (!beat_pipe[2].use_tap[lane]) begin
         lane_sample[lane] = '0;
       end
@@ -379,16 +378,16 @@ module rdm_chan_fir
   // sums, because a whole 18 x 16 product in one cycle left little margin.
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < OPERANDS; index++) begin
-      part_upper[index] <= operand_coef[index/2]
-          * $signed(operand_sample[index][SAMP_W-1:HALF_W]);
-      part_lower[index] <= operand_coef[index/2]
-          * $signed({1'b0, operand_sample[index][HALF_W-1:0]});
+      part_upper[index] <= operand_coef[index/2] * $signed(operand_sample[index][SAMP_W-1:HALF_W]);
+      part_lower[index] <= operand_coef[index/2] * $signed(
+          {1'b0, operand_sample[index][HALF_W-1:0]}
+      );
     end
   end
 
   // ACCUMULATE
-  logic signed [   PROD_W:0] pair_sum[2][2];  // rail, lanes 0-1 and 2-3
-  logic signed [ QUAD_W-1:0] quad_sum[2];
+  logic signed [  PROD_W:0] pair_sum[2] [2];  // rail, lanes 0-1 and 2-3
+  logic signed [QUAD_W-1:0] quad_sum[2];
 
   function automatic logic signed [PROD_W:0] product(logic signed [PART_W-1:0] upper,
                                                      logic signed [PART_W-1:0] lower);
@@ -398,8 +397,8 @@ module rdm_chan_fir
   always_ff @(posedge clk) begin
     for (int unsigned rail = 0; rail < 2; rail++) begin
       for (int unsigned half = 0; half < 2; half++) begin
-        pair_sum[rail][half] <= product(part_upper[4*half+rail], part_lower[4*half+rail])
-            + product(part_upper[4*half+2+rail], part_lower[4*half+2+rail]);
+        pair_sum[rail][half] <= product(part_upper[4*half+rail], part_lower[4*half+rail]) +
+            product(part_upper[4*half+2+rail], part_lower[4*half+2+rail]);
       end
     end
   end

@@ -3,7 +3,7 @@ module rdm_chan_sweep
   import rdm_pkg::*;
 #(
     parameter int unsigned NUM_CH    = 48,
-    parameter int unsigned REUSE_GAP = 5   // issue cycles between two slots of one channel
+    parameter int unsigned REUSE_GAP = 5    // issue cycles between two slots of one channel
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,7 +85,7 @@ module rdm_chan_sweep
 
   // Lowest channel left by a prefix OR of log depth, because the sweep list is
   // too wide for a carry chain in one cycle.
-  logic [NUM_CH-1:0] below [PREFIX_LEVELS+1];
+  logic [NUM_CH-1:0] below[PREFIX_LEVELS+1];
 
   always_comb begin
     below[0] = remaining << 1;

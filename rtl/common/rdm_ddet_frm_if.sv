@@ -9,7 +9,14 @@ interface rdm_ddet_frm_if;
   logic signed [SOFT_W-1:0] soft_q;
   logic                     present;
 
-  modport source (output valid, output hdr, output soft_i, output soft_q, output present, input ready);
-  modport sink   (input valid, input hdr, input soft_i, input soft_q, input present, output ready);
-  modport monitor (input valid, input ready, input hdr, input soft_i, input soft_q, input present);
+  modport source(
+      output valid,
+      output hdr,
+      output soft_i,
+      output soft_q,
+      output present,
+      input ready
+  );
+  modport sink(input valid, input hdr, input soft_i, input soft_q, input present, output ready);
+  modport monitor(input valid, input ready, input hdr, input soft_i, input soft_q, input present);
 endinterface

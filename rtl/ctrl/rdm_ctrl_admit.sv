@@ -1,32 +1,32 @@
 // Rolling sum of the rate units and pages charged to every channel.
 module rdm_ctrl_admit #(
-  parameter int unsigned NUM_CH      = 48,
-  parameter int unsigned RATE_BUDGET = 96,
-  parameter int unsigned POOL_PAGES  = 512,
-  parameter int unsigned PAGE_CNT_W  = 10,
-  localparam int unsigned IDX_W      = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter  int unsigned NUM_CH      = 48,
+    parameter  int unsigned RATE_BUDGET = 96,
+    parameter  int unsigned POOL_PAGES  = 512,
+    parameter  int unsigned PAGE_CNT_W  = 10,
+    localparam int unsigned IDX_W       = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  rdm_pkg::apply_state_e     state        [NUM_CH],
-  input  logic [NUM_CH-1:0]         active_en,
-  input  rdm_pkg::rate_e            active_rate  [NUM_CH],
-  input  logic [PAGE_CNT_W-1:0]     active_quota [NUM_CH],
-  input  logic [NUM_CH-1:0]         pend_en,
-  input  rdm_pkg::rate_e            pend_rate    [NUM_CH],
-  input  logic [PAGE_CNT_W-1:0]     pend_quota   [NUM_CH],
-  input  logic [PAGE_CNT_W-1:0]     held         [NUM_CH],
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input rdm_pkg::apply_state_e                  state       [NUM_CH],
+    input logic                  [    NUM_CH-1:0] active_en,
+    input rdm_pkg::rate_e                         active_rate [NUM_CH],
+    input logic                  [PAGE_CNT_W-1:0] active_quota[NUM_CH],
+    input logic                  [    NUM_CH-1:0] pend_en,
+    input rdm_pkg::rate_e                         pend_rate   [NUM_CH],
+    input logic                  [PAGE_CNT_W-1:0] pend_quota  [NUM_CH],
+    input logic                  [PAGE_CNT_W-1:0] held        [NUM_CH],
 
-  // candidate set of a command; start restarts the scan with it
-  input  logic                      cand_start,
-  input  logic [IDX_W-1:0]          cand_ch,
-  input  logic [2:0]                cand_units,
-  input  logic [PAGE_CNT_W-1:0]     cand_quota,
-  output logic                      cand_done,
-  output logic                      cand_ok,
+    // candidate set of a command; start restarts the scan with it
+    input  logic                  cand_start,
+    input  logic [     IDX_W-1:0] cand_ch,
+    input  logic [           2:0] cand_units,
+    input  logic [PAGE_CNT_W-1:0] cand_quota,
+    output logic                  cand_done,
+    output logic                  cand_ok,
 
-  output logic [7:0]                rate_used,
-  output logic [PAGE_CNT_W-1:0]     pages_used
+    output logic [           7:0] rate_used,
+    output logic [PAGE_CNT_W-1:0] pages_used
 );
 
   import rdm_pkg::*;
@@ -40,13 +40,14 @@ module rdm_ctrl_admit #(
     return 3'(rate_units(rate));
   endfunction
 
-  function automatic logic [PAGE_CNT_W-1:0] page_max(logic [PAGE_CNT_W-1:0] a, logic [PAGE_CNT_W-1:0] b);
+  function automatic logic [PAGE_CNT_W-1:0] page_max(logic [PAGE_CNT_W-1:0] a,
+                                                     logic [PAGE_CNT_W-1:0] b);
     return (a > b) ? a : b;
   endfunction
 
   // SCAN
   logic [IDX_W-1:0] index;
-  logic             eval;       // this pass carries a candidate
+  logic             eval;  // this pass carries a candidate
   logic             pass_last;
 
   assign pass_last = (32'(index) == NUM_CH - 1);
@@ -69,10 +70,10 @@ module rdm_ctrl_admit #(
   // CHARGE OF ONE CHANNEL
   logic                  is_cand;
   logic                  busy;
-  logic [2:0]            units_active;
-  logic [2:0]            units_other;
+  logic [           2:0] units_active;
+  logic [           2:0] units_other;
   logic [PAGE_CNT_W-1:0] pages_other;
-  logic [2:0]            charge_units;
+  logic [           2:0] charge_units;
   logic [PAGE_CNT_W-1:0] charge_pages;
 
   assign is_cand      = eval && (index == cand_ch);
@@ -98,12 +99,12 @@ module rdm_ctrl_admit #(
   logic                  step_valid;
   logic                  step_last;
   logic                  step_eval;
-  logic [2:0]            step_units;
+  logic [           2:0] step_units;
   logic [PAGE_CNT_W-1:0] step_pages;
-  logic [SUM_W-1:0]      sum_units;
-  logic [SUM_W-1:0]      sum_pages;
-  logic [SUM_W-1:0]      total_units;
-  logic [SUM_W-1:0]      total_pages;
+  logic [     SUM_W-1:0] sum_units;
+  logic [     SUM_W-1:0] sum_pages;
+  logic [     SUM_W-1:0] total_units;
+  logic [     SUM_W-1:0] total_pages;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cand_start) begin

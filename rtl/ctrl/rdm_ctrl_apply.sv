@@ -1,50 +1,50 @@
 // Per-channel apply handshake, injection samples and the active and pending sets.
 module rdm_ctrl_apply #(
-  parameter int unsigned NUM_CH     = 48,
-  parameter int unsigned PAGE_CNT_W = 10,
-  localparam int unsigned IDX_W     = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter  int unsigned NUM_CH     = 48,
+    parameter  int unsigned PAGE_CNT_W = 10,
+    localparam int unsigned IDX_W      = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-  input  logic                           clk,
-  input  logic                           rst_n,
-  rdm_sched_if.ctrl                      sched,
-  rdm_park_if.ctrl                       park,
+    input logic             clk,
+    input logic             rst_n,
+          rdm_sched_if.ctrl sched,
+          rdm_park_if.ctrl  park,
 
-  // accepted command, in the cycle its APB access completes
-  input  logic                           cmd_valid,
-  input  logic [IDX_W-1:0]               cmd_ch,
-  input  logic                           cmd_flush,
-  input  logic [PAGE_CNT_W-1:0]          cmd_quota,
-  output logic                           report_taken,
+    // accepted command, in the cycle its APB access completes
+    input  logic                  cmd_valid,
+    input  logic [     IDX_W-1:0] cmd_ch,
+    input  logic                  cmd_flush,
+    input  logic [PAGE_CNT_W-1:0] cmd_quota,
+    output logic                  report_taken,
 
-  // shadow words that the channelizer and the bank lock need
-  input  logic                           ctrl_write,
-  input  logic                           freq_write,
-  input  logic [IDX_W-1:0]               write_ch,
-  input  logic [31:0]                    write_data,
+    // shadow words that the channelizer and the bank lock need
+    input logic             ctrl_write,
+    input logic             freq_write,
+    input logic [IDX_W-1:0] write_ch,
+    input logic [     31:0] write_data,
 
-  input  logic                           retire_valid,
-  input  logic [IDX_W-1:0]               retire_ch,
+    input logic             retire_valid,
+    input logic [IDX_W-1:0] retire_ch,
 
-  // stamp registers, read data the next cycle
-  input  logic                           stamp_read,
-  input  logic [IDX_W-1:0]               stamp_ch,
-  input  logic [1:0]                     stamp_sel,       // 0 restart, 1 commit, 2 park
-  output logic [31:0]                    stamp_rdata,
+    // stamp registers, read data the next cycle
+    input  logic             stamp_read,
+    input  logic [IDX_W-1:0] stamp_ch,
+    input  logic [      1:0] stamp_sel,   // 0 restart, 1 commit, 2 park
+    output logic [     31:0] stamp_rdata,
 
-  output rdm_pkg::apply_state_e          state        [NUM_CH],
-  output logic [NUM_CH-1:0]              active_en,
-  output rdm_pkg::rate_e                 active_rate  [NUM_CH],
-  output logic [rdm_pkg::BANK_W-1:0]     active_bank  [NUM_CH],
-  output logic [PAGE_CNT_W-1:0]          active_quota [NUM_CH],
-  output logic [NUM_CH-1:0]              pend_en,
-  output rdm_pkg::rate_e                 pend_rate    [NUM_CH],
-  output logic [PAGE_CNT_W-1:0]          pend_quota   [NUM_CH],
-  output logic [PAGE_CNT_W-1:0]          limit_quota  [NUM_CH],
-  output logic [rdm_pkg::NUM_BANKS-1:0]  bank_locked,
-  input  logic [31:0]                    sample_count,
-  output logic                           apply_done,
-  output logic                           late_report,
-  output logic                           misorder
+    output rdm_pkg::apply_state_e                          state       [NUM_CH],
+    output logic                  [            NUM_CH-1:0] active_en,
+    output rdm_pkg::rate_e                                 active_rate [NUM_CH],
+    output logic                  [   rdm_pkg::BANK_W-1:0] active_bank [NUM_CH],
+    output logic                  [        PAGE_CNT_W-1:0] active_quota[NUM_CH],
+    output logic                  [            NUM_CH-1:0] pend_en,
+    output rdm_pkg::rate_e                                 pend_rate   [NUM_CH],
+    output logic                  [        PAGE_CNT_W-1:0] pend_quota  [NUM_CH],
+    output logic                  [        PAGE_CNT_W-1:0] limit_quota [NUM_CH],
+    output logic                  [rdm_pkg::NUM_BANKS-1:0] bank_locked,
+    input  logic                  [                  31:0] sample_count,
+    output logic                                           apply_done,
+    output logic                                           late_report,
+    output logic                                           misorder
 );
 
   import rdm_pkg::*;
@@ -69,36 +69,36 @@ module rdm_ctrl_apply #(
   // PARK REPORT
   // The injection sample is n_p + D_APPLY. The distance to it is taken from
   // the stamp of the sample that is accepted in the report cycle, or would be.
-  logic [IDX_W-1:0]   report_ch;
+  logic [  IDX_W-1:0] report_ch;
   logic [STAMP_W-1:0] report_dist;
   logic               report_late;
   logic               report_flushed;  // an accepted FLUSH of the channel completes now
 
-  assign report_ch      = park.report_ch[IDX_W-1:0];
-  assign report_dist    = park.report_stamp + STAMP_W'(D_APPLY) - sample_count[STAMP_W-1:0];
-  assign report_late    = report_dist[STAMP_W-1];
+  assign report_ch = park.report_ch[IDX_W-1:0];
+  assign report_dist = park.report_stamp + STAMP_W'(D_APPLY) - sample_count[STAMP_W-1:0];
+  assign report_late = report_dist[STAMP_W-1];
   assign report_flushed = cmd_valid && cmd_flush && (cmd_ch == report_ch);
-  assign report_taken   = park.report_valid && (state[report_ch] == AP_WAIT_IDLE) && !report_flushed;
+  assign report_taken = park.report_valid && (state[report_ch] == AP_WAIT_IDLE) && !report_flushed;
 
   // PER-CHANNEL HANDSHAKE
-  logic [NUM_CH-1:0] flush_pending;
-  logic [BANK_W-1:0] pend_bank [NUM_CH];
-  logic [NUM_CH-1:0] bank_named;  // SH_CTRL written since reset
-  logic [NUM_CH-1:0] prev_en;     // old set enabled, until the marker retires
-  logic [BANK_W-1:0] prev_bank [NUM_CH];
-  logic [NUM_CH-1:0] inject_here;
+  logic     [NUM_CH-1:0] flush_pending;
+  logic     [BANK_W-1:0] pend_bank                                             [NUM_CH];
+  logic     [NUM_CH-1:0] bank_named;  // SH_CTRL written since reset
+  logic     [NUM_CH-1:0] prev_en;  // old set enabled, until the marker retires
+  logic     [BANK_W-1:0] prev_bank                                             [NUM_CH];
+  logic     [NUM_CH-1:0] inject_here;
   // verilator lint_off UNUSEDSIGNAL
-  sh_ctrl_t          ctrl_word;  // reserved bits are ignored
+  sh_ctrl_t              ctrl_word;  // reserved bits are ignored
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl_word = write_data;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
-    logic              cmd_here;
-    logic              report_here;
-    logic              write_here;
-    logic              fire;
-    logic [WAIT_W-1:0] wait_samples;
+    logic               cmd_here;
+    logic               report_here;
+    logic               write_here;
+    logic               fire;
+    logic [ WAIT_W-1:0] wait_samples;
     logic [STAMP_W-1:0] commit_low;
 
     assign cmd_here        = cmd_valid && (cmd_ch == IDX_W'(ch));
@@ -176,14 +176,14 @@ module rdm_ctrl_apply #(
         // The old set's last items are still in the chain behind the marker,
         // so its quota and its bank stay in force until the marker retires.
         if (inject_here[ch]) begin
-          state[ch]        <= AP_IN_FLIGHT;
-          active_en[ch]    <= pend_en[ch];
-          active_rate[ch]  <= pend_rate[ch];
-          active_bank[ch]  <= pend_bank[ch];
+          state[ch] <= AP_IN_FLIGHT;
+          active_en[ch] <= pend_en[ch];
+          active_rate[ch] <= pend_rate[ch];
+          active_bank[ch] <= pend_bank[ch];
           active_quota[ch] <= pend_quota[ch];
           limit_quota[ch]  <= (pend_quota[ch] > active_quota[ch]) ? pend_quota[ch] : active_quota[ch];
-          prev_en[ch]      <= active_en[ch];
-          prev_bank[ch]    <= active_bank[ch];
+          prev_en[ch] <= active_en[ch];
+          prev_bank[ch] <= active_bank[ch];
         end
 
         // marker retired
@@ -231,8 +231,8 @@ module rdm_ctrl_apply #(
   end
 
   // EVENTS
-  logic              retire_in_flight;
-  logic [IDX_W-1:0]  inject_ch;
+  logic             retire_in_flight;
+  logic [IDX_W-1:0] inject_ch;
 
   assign inject_ch        = sched.inject_ch[IDX_W-1:0];
   assign retire_in_flight = (state[retire_ch] == AP_IN_FLIGHT);
@@ -243,7 +243,7 @@ module rdm_ctrl_apply #(
       late_report <= 1'b0;
       misorder    <= 1'b0;
     end else begin
-      apply_done  <= retire_valid;
+      apply_done <= retire_valid;
       late_report <= report_taken && report_late;
       misorder    <= (retire_valid && !retire_in_flight) ||
                      (sched.inject_valid && !sched.inject_due[inject_ch]);
@@ -253,20 +253,20 @@ module rdm_ctrl_apply #(
   // STAMP REGISTERS
   // Each store reads back zero until its channel is first written, because
   // the registers reset to zero and the RAM does not.
-  logic [31:0]       restart_rdata;
-  logic [31:0]       commit_rdata;
+  logic [       31:0] restart_rdata;
+  logic [       31:0] commit_rdata;
   logic [STAMP_W-1:0] park_rdata;
-  logic [NUM_CH-1:0] restart_written;
-  logic [NUM_CH-1:0] commit_written;
-  logic [NUM_CH-1:0] park_written;
-  logic [31:0]       restart_stamp;
-  logic              read_restart;
-  logic              read_commit;
-  logic              read_park;
-  logic              bypass_restart;
-  logic              bypass_park;
-  logic [1:0]        read_sel;
-  logic [IDX_W-1:0]  read_ch;
+  logic [ NUM_CH-1:0] restart_written;
+  logic [ NUM_CH-1:0] commit_written;
+  logic [ NUM_CH-1:0] park_written;
+  logic [       31:0] restart_stamp;
+  logic               read_restart;
+  logic               read_commit;
+  logic               read_park;
+  logic               bypass_restart;
+  logic               bypass_park;
+  logic [        1:0] read_sel;
+  logic [  IDX_W-1:0] read_ch;
 
   assign restart_stamp = last_stamp + 1'b1;
   assign read_restart  = stamp_read && (stamp_sel == 2'd0);
@@ -274,44 +274,44 @@ module rdm_ctrl_apply #(
   assign read_park     = stamp_read && (stamp_sel == 2'd2);
 
   rdm_ram_2p #(
-    .DEPTH          (NUM_CH),
-    .WIDTH          (32),
-    .ALLOW_COLLISION(1'b1)
+      .DEPTH          (NUM_CH),
+      .WIDTH          (32),
+      .ALLOW_COLLISION(1'b1)
   ) u_restart (
-    .clk    (clk),
-    .wr_en  (sched.inject_valid),
-    .wr_addr(inject_ch),
-    .wr_data(restart_stamp),
-    .rd_en  (read_restart),
-    .rd_addr(stamp_ch),
-    .rd_data(restart_rdata)
+      .clk    (clk),
+      .wr_en  (sched.inject_valid),
+      .wr_addr(inject_ch),
+      .wr_data(restart_stamp),
+      .rd_en  (read_restart),
+      .rd_addr(stamp_ch),
+      .rd_data(restart_rdata)
   );
 
   rdm_ram_2p #(
-    .DEPTH(NUM_CH),
-    .WIDTH(32)
+      .DEPTH(NUM_CH),
+      .WIDTH(32)
   ) u_commit (
-    .clk    (clk),
-    .wr_en  (cmd_valid),
-    .wr_addr(cmd_ch),
-    .wr_data(sample_count),
-    .rd_en  (read_commit),
-    .rd_addr(stamp_ch),
-    .rd_data(commit_rdata)
+      .clk    (clk),
+      .wr_en  (cmd_valid),
+      .wr_addr(cmd_ch),
+      .wr_data(sample_count),
+      .rd_en  (read_commit),
+      .rd_addr(stamp_ch),
+      .rd_data(commit_rdata)
   );
 
   rdm_ram_2p #(
-    .DEPTH          (NUM_CH),
-    .WIDTH          (STAMP_W),
-    .ALLOW_COLLISION(1'b1)
+      .DEPTH          (NUM_CH),
+      .WIDTH          (STAMP_W),
+      .ALLOW_COLLISION(1'b1)
   ) u_park (
-    .clk    (clk),
-    .wr_en  (report_taken),
-    .wr_addr(report_ch),
-    .wr_data(park.report_stamp),
-    .rd_en  (read_park),
-    .rd_addr(stamp_ch),
-    .rd_data(park_rdata)
+      .clk    (clk),
+      .wr_en  (report_taken),
+      .wr_addr(report_ch),
+      .wr_data(park.report_stamp),
+      .rd_en  (read_park),
+      .rd_addr(stamp_ch),
+      .rd_data(park_rdata)
   );
 
   // A read that meets a write of the same channel returns the new value.

@@ -1,23 +1,23 @@
 // One bank of per-channel 32-bit event counters with host read and clear.
 module rdm_ctrl_count #(
-  parameter int unsigned NUM_CH = 48,
-  localparam int unsigned IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter  int unsigned NUM_CH = 48,
+    localparam int unsigned IDX_W  = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             event_valid,
-  input  logic [IDX_W-1:0] event_ch,
-  input  logic             op_valid,     // host read or clear
-  input  logic             op_clear,
-  input  logic [IDX_W-1:0] op_ch,
-  output logic [31:0]      op_rdata,     // three cycles after op_valid
-  output logic             overflow
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             event_valid,
+    input  logic [IDX_W-1:0] event_ch,
+    input  logic             op_valid,     // host read or clear
+    input  logic             op_clear,
+    input  logic [IDX_W-1:0] op_ch,
+    output logic [     31:0] op_rdata,     // three cycles after op_valid
+    output logic             overflow
 );
 
   // The low byte of every counter is a flop that counts each event at once.
   // Only its carries go through the RAM, at most one per 256 events of a
   // channel, so events every cycle never wait behind host operations.
-  localparam int unsigned LOW_W  = 8;
+  localparam int unsigned LOW_W = 8;
   localparam int unsigned HIGH_W = 32 - LOW_W;
 
   typedef enum logic [1:0] {
@@ -63,12 +63,12 @@ module rdm_ctrl_count #(
   // The next carry to write is picked a cycle ahead and registered, which
   // keeps the priority encoder off the RAM read address. A pick whose carry
   // a clear has dropped in the meantime is not used.
-  logic [LOW_W-1:0]  low [NUM_CH];
-  logic [NUM_CH-1:0] carry;         // a carry into the RAM word waits
+  logic [ LOW_W-1:0] low                                       [NUM_CH];
+  logic [NUM_CH-1:0] carry;  // a carry into the RAM word waits
   logic [NUM_CH-1:0] carry_left;
-  logic [IDX_W-1:0]  pick_next;
+  logic [ IDX_W-1:0] pick_next;
   logic              pick_next_valid;
-  logic [IDX_W-1:0]  carry_ch;
+  logic [ IDX_W-1:0] carry_ch;
   logic              carry_pick;
   logic              carry_slot;
   logic              op_clears;
@@ -152,10 +152,10 @@ module rdm_ctrl_count #(
   // A host operation takes the RAM slot first. Its snapshot of the low byte
   // and the waiting carry is taken in the slot cycle, before the events of
   // the access cycle are counted.
-  slot_e            slot;
-  logic [IDX_W-1:0] slot_ch;
-  logic [LOW_W-1:0] snap_low;
-  logic             snap_carry;
+  slot_e             slot;
+  logic  [IDX_W-1:0] slot_ch;
+  logic  [LOW_W-1:0] snap_low;
+  logic              snap_carry;
 
   always_comb begin
     slot    = SLOT_NONE;
@@ -177,17 +177,17 @@ module rdm_ctrl_count #(
   // The forward hit and the written bit are looked up in the slot cycle and
   // registered, so that only a short select and the increment sit in front
   // of the RAM write.
-  slot_e             e1_slot;
-  logic [IDX_W-1:0]  e1_ch;
-  logic              e1_forward;  // the previous update wrote this channel
-  logic              e1_written;
-  logic [HIGH_W-1:0] ram_rdata;
-  logic              wr_en;
-  logic [HIGH_W-1:0] wr_data;
-  logic [HIGH_W-1:0] fwd_data;
-  logic [NUM_CH-1:0] written;     // words written since reset; others read as zero
-  logic [HIGH_W-1:0] value;
-  logic [HIGH_W-1:0] value_next;
+  slot_e              e1_slot;
+  logic  [ IDX_W-1:0] e1_ch;
+  logic               e1_forward;  // the previous update wrote this channel
+  logic               e1_written;
+  logic  [HIGH_W-1:0] ram_rdata;
+  logic               wr_en;
+  logic  [HIGH_W-1:0] wr_data;
+  logic  [HIGH_W-1:0] fwd_data;
+  logic  [NUM_CH-1:0] written;  // words written since reset; others read as zero
+  logic  [HIGH_W-1:0] value;
+  logic  [HIGH_W-1:0] value_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -228,17 +228,17 @@ module rdm_ctrl_count #(
   end
 
   rdm_ram_2p #(
-    .DEPTH          (NUM_CH),
-    .WIDTH          (HIGH_W),
-    .ALLOW_COLLISION(1'b1)
+      .DEPTH          (NUM_CH),
+      .WIDTH          (HIGH_W),
+      .ALLOW_COLLISION(1'b1)
   ) u_count (
-    .clk    (clk),
-    .wr_en  (wr_en),
-    .wr_addr(e1_ch),
-    .wr_data(wr_data),
-    .rd_en  (slot != SLOT_NONE),
-    .rd_addr(slot_ch),
-    .rd_data(ram_rdata)
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(e1_ch),
+      .wr_data(wr_data),
+      .rd_en  (slot != SLOT_NONE),
+      .rd_addr(slot_ch),
+      .rd_data(ram_rdata)
   );
 
 endmodule

@@ -1,10 +1,10 @@
 // Event counter with a host clear, counting in bytes with registered carries.
 module rdm_ctrl_counter (
-  input  logic        clk,
-  input  logic        rst_n,
-  input  logic        clear,        // an event in the clear cycle is counted
-  input  logic        event_valid,
-  output logic [31:0] count
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        clear,        // an event in the clear cycle is counted
+    input  logic        event_valid,
+    output logic [31:0] count
 );
 
   localparam int unsigned BYTES = 4;

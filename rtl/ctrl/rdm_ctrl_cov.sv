@@ -2,25 +2,25 @@
 module rdm_ctrl_cov
   import rdm_pkg::*;
 #(
-    parameter int unsigned NUM_CH = 48,
-    localparam int unsigned IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter  int unsigned NUM_CH = 48,
+    localparam int unsigned IDX_W  = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input apply_state_e             state        [NUM_CH],
-    input logic        [NUM_CH-1:0] active_en,
-    input logic                     cmd_valid,
-    input logic        [ IDX_W-1:0] cmd_ch,
-    input logic                     cmd_flush,
-    input logic                     report_valid,
-    input logic        [ IDX_W-1:0] report_ch,
-    input logic                     report_block,
-    input logic        [ IDX_W-1:0] report_block_ch,
-    input logic                     late_report
+    input logic                      clk,
+    input logic                      rst_n,
+    input apply_state_e              state          [NUM_CH],
+    input logic         [NUM_CH-1:0] active_en,
+    input logic                      cmd_valid,
+    input logic         [ IDX_W-1:0] cmd_ch,
+    input logic                      cmd_flush,
+    input logic                      report_valid,
+    input logic         [ IDX_W-1:0] report_ch,
+    input logic                      report_block,
+    input logic         [ IDX_W-1:0] report_block_ch,
+    input logic                      late_report
 );
 
   // STATE TRANSITIONS
-  apply_state_e state_q[NUM_CH];
+  apply_state_e state_q             [NUM_CH];
   logic         to_wait_idle;
   logic         idle_to_wait_inject;
   logic         park_to_wait_inject;

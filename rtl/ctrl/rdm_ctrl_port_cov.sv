@@ -2,38 +2,38 @@
 module rdm_ctrl_port_cov
   import rdm_pkg::*;
 #(
-    parameter int unsigned NUM_CH      = 48,
-    parameter int unsigned RATE_BUDGET = 96,
-    localparam int unsigned IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter  int unsigned NUM_CH      = 48,
+    parameter  int unsigned RATE_BUDGET = 96,
+    localparam int unsigned IDX_W       = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     psel,
-    input logic                     penable,
-    input logic                     pwrite,
-    input logic        [      15:2] paddr,
-    input logic        [      31:0] pwdata,
-    input logic        [       3:0] pstrb,
-    input logic                     pready,
-    input logic                     pslverr,
-    input apply_state_e             state        [NUM_CH],
-    input logic                     report_valid,
-    input logic        [  CH_W-1:0] report_ch,
-    input logic                     sample_valid,
-    input logic        [NUM_CH-1:0] active_en,
-    input logic        [NUM_CH-1:0] inject_due,
-    input logic                     inject_valid,
-    input logic        [  CH_W-1:0] inject_ch,
-    input rate_e                    pend_rate    [NUM_CH]
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      psel,
+    input logic                      penable,
+    input logic                      pwrite,
+    input logic         [      15:2] paddr,
+    input logic         [      31:0] pwdata,
+    input logic         [       3:0] pstrb,
+    input logic                      pready,
+    input logic                      pslverr,
+    input apply_state_e              state       [NUM_CH],
+    input logic                      report_valid,
+    input logic         [  CH_W-1:0] report_ch,
+    input logic                      sample_valid,
+    input logic         [NUM_CH-1:0] active_en,
+    input logic         [NUM_CH-1:0] inject_due,
+    input logic                      inject_valid,
+    input logic         [  CH_W-1:0] inject_ch,
+    input rate_e                     pend_rate   [NUM_CH]
 );
 
-  localparam logic [15:0] COEF_BASE    = 16'h1000;
-  localparam logic [15:0] COEF_END     = 16'h1800;
+  localparam logic [15:0] COEF_BASE = 16'h1000;
+  localparam logic [15:0] COEF_END = 16'h1800;
   localparam logic [15:0] CHANNEL_BASE = 16'h4000;
   localparam logic [15:0] COMMAND_ADDR = 16'h0014;
-  localparam int unsigned COMMIT_BIT   = 8;
-  localparam int unsigned FLUSH_BIT    = 9;
-  localparam int unsigned GAP_W        = 16;
+  localparam int unsigned COMMIT_BIT = 8;
+  localparam int unsigned FLUSH_BIT = 9;
+  localparam int unsigned GAP_W = 16;
 
   // The first edge resets the control state, so checks start at the second.
   logic armed;
@@ -84,14 +84,14 @@ module rdm_ctrl_port_cov
   // ACCESS PHASE
   // The apply state is taken in the first cycle of the access phase, and a park report of the
   // command's channel is noted in any access cycle before the one with PREADY.
-  logic         in_access;
-  logic         first_cycle;
-  logic         done;
-  logic         report_before;
-  apply_state_e state_first;
-  apply_state_e state_first_q;
-  logic [  5:0] command_ch;
-  logic [  5:0] target_ch;
+  logic               in_access;
+  logic               first_cycle;
+  logic               done;
+  logic               report_before;
+  apply_state_e       state_first;
+  apply_state_e       state_first_q;
+  logic         [5:0] command_ch;
+  logic         [5:0] target_ch;
 
   assign first_cycle = psel && penable && !in_access;
   assign done        = psel && penable && pready;
@@ -120,35 +120,35 @@ module rdm_ctrl_port_cov
   // REFUSAL CLASSES
   // Each refused transfer falls in exactly one class, taken in the order of the interface's
   // list, so a COMMAND refused by admission is one that no earlier rule refuses.
-  apply_state_e state_access;
-  logic         full_strobe;
-  logic         write_ok;
-  logic [  1:0] command_bits;
-  logic         err_unmapped;
-  logic         err_strobe;
-  logic         err_read_only;
-  logic         err_shadow_state;
-  logic         err_coef;
-  logic         cmd_channel;
-  logic         cmd_both;
-  logic         cmd_neither;
-  logic         cmd_commit_state;
-  logic         cmd_flush_state;
-  logic         cmd_park_race;
-  logic         cmd_other;
+  apply_state_e       state_access;
+  logic               full_strobe;
+  logic               write_ok;
+  logic         [1:0] command_bits;
+  logic               err_unmapped;
+  logic               err_strobe;
+  logic               err_read_only;
+  logic               err_shadow_state;
+  logic               err_coef;
+  logic               cmd_channel;
+  logic               cmd_both;
+  logic               cmd_neither;
+  logic               cmd_commit_state;
+  logic               cmd_flush_state;
+  logic               cmd_park_race;
+  logic               cmd_other;
 
-  assign state_access     = first_cycle ? state_first : state_first_q;
-  assign full_strobe      = pstrb == 4'hF;
-  assign write_ok         = pwrite && full_strobe && !unmapped && !read_only;
-  assign command_bits     = {pwdata[FLUSH_BIT], pwdata[COMMIT_BIT]};
-  assign err_unmapped     = unmapped;
-  assign err_strobe       = !unmapped && pwrite && !full_strobe;
-  assign err_read_only    = !unmapped && pwrite && full_strobe && read_only;
+  assign state_access = first_cycle ? state_first : state_first_q;
+  assign full_strobe = pstrb == 4'hF;
+  assign write_ok = pwrite && full_strobe && !unmapped && !read_only;
+  assign command_bits = {pwdata[FLUSH_BIT], pwdata[COMMIT_BIT]};
+  assign err_unmapped = unmapped;
+  assign err_strobe = !unmapped && pwrite && !full_strobe;
+  assign err_read_only = !unmapped && pwrite && full_strobe && read_only;
   assign err_shadow_state = write_ok && is_shadow && state_access != AP_IDLE;
-  assign err_coef         = write_ok && is_coef;
-  assign cmd_channel      = write_ok && is_command && 32'(command_ch) >= NUM_CH;
-  assign cmd_both         = write_ok && is_command && !cmd_channel && command_bits == 2'b11;
-  assign cmd_neither      = write_ok && is_command && !cmd_channel && command_bits == 2'b00;
+  assign err_coef = write_ok && is_coef;
+  assign cmd_channel = write_ok && is_command && 32'(command_ch) >= NUM_CH;
+  assign cmd_both = write_ok && is_command && !cmd_channel && command_bits == 2'b11;
+  assign cmd_neither = write_ok && is_command && !cmd_channel && command_bits == 2'b00;
   assign cmd_commit_state = write_ok && is_command && !cmd_channel && command_bits == 2'b01 &&
                             state_access != AP_IDLE;
   assign cmd_flush_state  = write_ok && is_command && !cmd_channel && command_bits == 2'b10 &&
@@ -218,10 +218,10 @@ module rdm_ctrl_port_cov
 
   // INPUT SPACING
   // The active rate of a channel is its pending rate when its marker issues.
-  rate_e                    rate_q [NUM_CH];
-  logic        [ GAP_W-1:0] since;
-  int unsigned              sweep;
-  int unsigned              units_used;
+  rate_e                   rate_q     [NUM_CH];
+  logic        [GAP_W-1:0] since;
+  int unsigned             sweep;
+  int unsigned             units_used;
 
   function automatic int unsigned rate_units(rate_e rate);
     case (rate)
@@ -232,7 +232,8 @@ module rdm_ctrl_port_cov
   endfunction
 
   // The specification's minimum sample spacing in cycles.
-  function automatic int unsigned s_min(int unsigned sweep_channels, int unsigned rate_units_in_use);
+  function automatic int unsigned s_min(int unsigned sweep_channels,
+                                        int unsigned rate_units_in_use);
     int unsigned by_rate = (100 * rate_units_in_use + RATE_BUDGET - 1) / RATE_BUDGET;
     return (sweep_channels + 16 > by_rate) ? sweep_channels + 16 : by_rate;
   endfunction
@@ -267,7 +268,9 @@ module rdm_ctrl_port_cov
   c_spacing_at_s_min :
   cover property (@(posedge clk) disable iff (!rst_n)
       sample_valid && since != '0 && active_en != '0 && inject_due == '0 && !inject_valid &&
-      32'(since) == s_min(sweep, units_used));
+      32'(since) == s_min(
+      sweep, units_used
+  ));
 
 endmodule
 

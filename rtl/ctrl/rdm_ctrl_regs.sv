@@ -1,57 +1,57 @@
 // APB register block of the control unit: decode, access sequence, set checks and the interrupt.
 module rdm_ctrl_regs #(
-  parameter int unsigned NUM_CH      = 48,
-  parameter int unsigned RATE_BUDGET = 96,
-  parameter int unsigned POOL_WORDS  = 8192,
-  parameter int unsigned PAGE_CNT_W  = 10,
-  localparam int unsigned IDX_W      = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter  int unsigned NUM_CH      = 48,
+    parameter  int unsigned RATE_BUDGET = 96,
+    parameter  int unsigned POOL_WORDS  = 8192,
+    parameter  int unsigned PAGE_CNT_W  = 10,
+    localparam int unsigned IDX_W       = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 psel,
-  input  logic                 penable,
-  input  logic                 pwrite,
-  // verilator lint_off UNUSEDSIGNAL
-  input  logic [15:0]          paddr,          // bits [1:0] are ignored
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic [31:0]          pwdata,
-  input  logic [3:0]           pstrb,
-  output logic [31:0]          prdata,
-  output logic                 pready,
-  output logic                 pslverr,
-  output logic                 irq,
-  rdm_coef_if.host             coef,
-  rdm_ctrl_reg_if.regs         core
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       psel,
+    input  logic                       penable,
+    input  logic                       pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                [15:0] paddr,    // bits [1:0] are ignored
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                [31:0] pwdata,
+    input  logic                [ 3:0] pstrb,
+    output logic                [31:0] prdata,
+    output logic                       pready,
+    output logic                       pslverr,
+    output logic                       irq,
+           rdm_coef_if.host            coef,
+           rdm_ctrl_reg_if.regs        core
 );
 
   import rdm_pkg::*;
 
   localparam int unsigned POOL_PAGES = POOL_WORDS / PAGE_WORDS;
-  localparam logic [31:0] BLOCK_ID   = 32'h5244_4D01;
+  localparam logic [31:0] BLOCK_ID = 32'h5244_4D01;
 
   // GLOBAL REGISTER WORDS
-  localparam logic [3:0] REG_ID         = 4'h0;
-  localparam logic [3:0] REG_BUILD      = 4'h1;
+  localparam logic [3:0] REG_ID = 4'h0;
+  localparam logic [3:0] REG_BUILD = 4'h1;
   localparam logic [3:0] REG_IRQ_STATUS = 4'h2;
   localparam logic [3:0] REG_IRQ_ENABLE = 4'h3;
-  localparam logic [3:0] REG_SAMPLES    = 4'h4;
-  localparam logic [3:0] REG_COMMAND    = 4'h5;
-  localparam logic [3:0] REG_RATE_USED  = 4'h6;
+  localparam logic [3:0] REG_SAMPLES = 4'h4;
+  localparam logic [3:0] REG_COMMAND = 4'h5;
+  localparam logic [3:0] REG_RATE_USED = 4'h6;
   localparam logic [3:0] REG_PAGES_USED = 4'h7;
-  localparam logic [3:0] REG_DROPS      = 4'h8;
-  localparam logic [3:0] REG_OVERRUNS   = 4'h9;
-  localparam logic [3:0] REG_BUSY_LO    = 4'hA;
-  localparam logic [3:0] REG_BUSY_HI    = 4'hB;
+  localparam logic [3:0] REG_DROPS = 4'h8;
+  localparam logic [3:0] REG_OVERRUNS = 4'h9;
+  localparam logic [3:0] REG_BUSY_LO = 4'hA;
+  localparam logic [3:0] REG_BUSY_HI = 4'hB;
 
   // CHANNEL REGISTER WORDS
-  localparam logic [4:0] CH_STATE       = 5'h10;
-  localparam logic [4:0] CH_RESTART     = 5'h11;
-  localparam logic [4:0] CH_COMMIT      = 5'h12;
-  localparam logic [4:0] CH_PARK        = 5'h13;
-  localparam logic [4:0] CH_QUOTA       = 5'h14;
-  localparam logic [4:0] CH_BURSTS      = 5'h15;
+  localparam logic [4:0] CH_STATE = 5'h10;
+  localparam logic [4:0] CH_RESTART = 5'h11;
+  localparam logic [4:0] CH_COMMIT = 5'h12;
+  localparam logic [4:0] CH_PARK = 5'h13;
+  localparam logic [4:0] CH_QUOTA = 5'h14;
+  localparam logic [4:0] CH_BURSTS = 5'h15;
   localparam logic [4:0] CH_FALSE_ALARM = 5'h16;
-  localparam logic [4:0] CH_FADES       = 5'h17;
+  localparam logic [4:0] CH_FADES = 5'h17;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -69,10 +69,10 @@ module rdm_ctrl_regs #(
   // CONTROL STATE
   apb_state_e             apb_state;
   logic                   access;
-  logic [IRQ_W-1:0]       irq_status;
-  logic [IRQ_W-1:0]       irq_enable;
-  logic [31:0]            drop_count;
-  logic [31:0]            overrun_count;
+  logic       [IRQ_W-1:0] irq_status;
+  logic       [IRQ_W-1:0] irq_enable;
+  logic       [     31:0] drop_count;
+  logic       [     31:0] overrun_count;
 
   assign access = psel && penable && (apb_state == ST_IDLE);
 
@@ -101,16 +101,16 @@ module rdm_ctrl_regs #(
   } area_e;
 
   // verilator lint_off UNUSEDSIGNAL
-  global_addr_t     global_addr;   // byte offsets are ignored
-  channel_addr_t    channel_addr;
+  global_addr_t                  global_addr;  // byte offsets are ignored
+  channel_addr_t                 channel_addr;
   // verilator lint_on UNUSEDSIGNAL
-  area_e            area;
-  logic [3:0]       global_word;
-  logic [4:0]       channel_word;
-  logic [5:0]       channel_num;
-  logic [IDX_W-1:0] channel_idx;
-  logic [BANK_W-1:0] coef_bank;
-  logic [FIR_TAP_W-1:0] coef_tap;
+  area_e                         area;
+  logic          [          3:0] global_word;
+  logic          [          4:0] channel_word;
+  logic          [          5:0] channel_num;
+  logic          [    IDX_W-1:0] channel_idx;
+  logic          [   BANK_W-1:0] coef_bank;
+  logic          [FIR_TAP_W-1:0] coef_tap;
 
   assign global_addr  = paddr;
   assign channel_addr = paddr;
@@ -152,11 +152,11 @@ module rdm_ctrl_regs #(
   logic is_counter;
 
   assign write_ok_strobe = (pstrb == 4'hF);
-  assign is_command      = (area == AREA_GLOBAL) && (global_word == REG_COMMAND) && pwrite;
-  assign command         = pwdata;
-  assign cmd_channel     = command.ch;
-  assign cmd_commit      = command.commit;
-  assign cmd_flush       = command.flush;
+  assign is_command = (area == AREA_GLOBAL) && (global_word == REG_COMMAND) && pwrite;
+  assign command = pwdata;
+  assign cmd_channel = command.ch;
+  assign cmd_commit = command.commit;
+  assign cmd_flush = command.flush;
   assign is_counter      = (area == AREA_CHANNEL) && (channel_word inside {CH_BURSTS, CH_FALSE_ALARM, CH_FADES});
 
   always_comb begin
@@ -196,16 +196,16 @@ module rdm_ctrl_regs #(
   end
 
   // REQUEST REGISTERS
-  logic              req_write;
-  logic [31:0]       req_wdata;
-  logic [IDX_W-1:0]  req_ch;
-  logic [3:0]        req_word;
-  logic [BANK_W-1:0] req_bank;
+  logic                 req_write;
+  logic [         31:0] req_wdata;
+  logic [    IDX_W-1:0] req_ch;
+  logic [          3:0] req_word;
+  logic [   BANK_W-1:0] req_bank;
   logic [FIR_TAP_W-1:0] req_tap;
-  logic              req_flush;
-  logic [1:0]        wait_count;
-  logic              done_error;
-  logic [31:0]       done_rdata;
+  logic                 req_flush;
+  logic [          1:0] wait_count;
+  logic                 done_error;
+  logic [         31:0] done_rdata;
 
   always_ff @(posedge clk) begin
     if (access) begin
@@ -221,25 +221,25 @@ module rdm_ctrl_regs #(
 
   // HOST PORTS OF THE REST OF CONTROL
   logic        host_req;
-  logic [3:0]  host_word;
+  logic [ 3:0] host_word;
   logic        host_gnt;
   logic        host_rvalid;
   logic [31:0] host_rdata;
-  logic [2:0]  cmd_issued;
-  logic [2:0]  cmd_returned;
-  logic [31:0] cmd_words [6];   // DET_THR, FADE_THR, TIMING, SHAPE, SYNC_CFG, POST_CFG
+  logic [ 2:0] cmd_issued;
+  logic [ 2:0] cmd_returned;
+  logic [31:0] cmd_words    [6];  // DET_THR, FADE_THR, TIMING, SHAPE, SYNC_CFG, POST_CFG
   logic        count_op;
-  logic [1:0]  count_bank;
+  logic [ 1:0] count_bank;
   logic        stamp_read;
   logic        shadow_write;
 
-  assign count_op     = access && !refused && is_counter;
-  assign count_bank   = 2'(channel_word - CH_BURSTS);
+  assign count_op = access && !refused && is_counter;
+  assign count_bank = 2'(channel_word - CH_BURSTS);
   assign stamp_read   = access && !refused && !pwrite && (area == AREA_CHANNEL) &&
                         (channel_word inside {CH_RESTART, CH_COMMIT, CH_PARK});
-  assign host_gnt     = core.host_gnt;
-  assign host_rvalid  = core.host_rvalid;
-  assign host_rdata   = core.host_rdata;
+  assign host_gnt = core.host_gnt;
+  assign host_rvalid = core.host_rvalid;
+  assign host_rdata = core.host_rdata;
   assign shadow_write = (apb_state == ST_SHADOW) && req_write && host_gnt;
 
   always_comb begin
@@ -278,29 +278,29 @@ module rdm_ctrl_regs #(
 
   // SET CHECKS AND QUOTA
   // verilator lint_off UNUSEDSIGNAL
-  sh_timing_t   cmd_timing;  // the checks need the fields below only
-  sh_shape_t    cmd_shape;
-  sh_sync_cfg_t cmd_sync;
-  sh_post_cfg_t cmd_post;
+  sh_timing_t                    cmd_timing;  // the checks need the fields below only
+  sh_shape_t                     cmd_shape;
+  sh_sync_cfg_t                  cmd_sync;
+  sh_post_cfg_t                  cmd_post;
   // verilator lint_on UNUSEDSIGNAL
-  logic [4:0]  rows;
-  logic [4:0]  cols;
-  logic [5:0]  max_blocks;
-  logic [5:0]  sync_len;
-  logic [5:0]  post_len;
-  logic [2:0]  post_win;
-  logic [11:0] fade_limit;
-  logic [2:0]  acq_step;
-  logic [7:0]  n_track;
-  logic [9:0]  n_max;
-  logic [5:0]  fade_step;
-  logic [9:0]  cells;         // R·C
-  logic [12:0] payload;       // MAX_BLOCKS·(R·C − 2), symbols
-  logic        set_ok;
-  logic        cand_enable;
-  rate_e       cand_rate;
-  logic [2:0]  cand_units;
-  logic [PAGE_CNT_W-1:0] cand_quota;
+  logic         [           4:0] rows;
+  logic         [           4:0] cols;
+  logic         [           5:0] max_blocks;
+  logic         [           5:0] sync_len;
+  logic         [           5:0] post_len;
+  logic         [           2:0] post_win;
+  logic         [          11:0] fade_limit;
+  logic         [           2:0] acq_step;
+  logic         [           7:0] n_track;
+  logic         [           9:0] n_max;
+  logic         [           5:0] fade_step;
+  logic         [           9:0] cells;  // R·C
+  logic         [          12:0] payload;  // MAX_BLOCKS·(R·C − 2), symbols
+  logic                          set_ok;
+  logic                          cand_enable;
+  rate_e                         cand_rate;
+  logic         [           2:0] cand_units;
+  logic         [PAGE_CNT_W-1:0] cand_quota;
 
   assign cand_enable = core.pend_en[req_ch];
   assign cand_rate   = core.pend_rate[req_ch];
@@ -322,7 +322,7 @@ module rdm_ctrl_regs #(
 
   always_ff @(posedge clk) begin
     if (apb_state == ST_CMD_SHAPE) begin
-      cells  <= 10'(rows) * 10'(cols);
+      cells <= 10'(rows) * 10'(cols);
       set_ok <= (cand_rate != 2'd3) &&
                 (rows >= 5'd1) && (rows <= 5'd16) && (cols >= 5'd1) && (cols <= 5'd16) &&
                 (sync_len >= 6'd8) && (sync_len <= 6'd32) &&
@@ -515,8 +515,8 @@ module rdm_ctrl_regs #(
   assign prdata  = pready ? done_rdata : '0;
 
   // REGISTER READ DATA
-  logic [NUM_CH-1:0]     busy;
-  logic [1:0][REG_W-1:0] busy_words;  // APPLY_BUSY_LO, APPLY_BUSY_HI
+  logic [NUM_CH-1:0]            busy;
+  logic [       1:0][REG_W-1:0] busy_words;  // APPLY_BUSY_LO, APPLY_BUSY_HI
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -528,21 +528,21 @@ module rdm_ctrl_regs #(
 
   function automatic logic [31:0] register_value();
     logic [31:0] value;
-    reg_build_t  build;
-    reg_state_t  status;
-    reg_quota_t  quota;
-    value              = '0;
-    build.pool_pages   = 16'(POOL_PAGES);
-    build.rate_budget  = 8'(RATE_BUDGET);
-    build.channels     = 8'(NUM_CH);
-    status             = '0;
-    status.bank        = core.active_bank[channel_idx];
-    status.rate        = core.active_rate[channel_idx];
-    status.enable      = core.active_en[channel_idx];
-    status.state       = core.state[channel_idx];
-    quota              = '0;
-    quota.held         = core.held[channel_idx];
-    quota.quota        = core.active_quota[channel_idx];
+    reg_build_t build;
+    reg_state_t status;
+    reg_quota_t quota;
+    value             = '0;
+    build.pool_pages  = 16'(POOL_PAGES);
+    build.rate_budget = 8'(RATE_BUDGET);
+    build.channels    = 8'(NUM_CH);
+    status            = '0;
+    status.bank       = core.active_bank[channel_idx];
+    status.rate       = core.active_rate[channel_idx];
+    status.enable     = core.active_en[channel_idx];
+    status.state      = core.state[channel_idx];
+    quota             = '0;
+    quota.held        = core.held[channel_idx];
+    quota.quota       = core.active_quota[channel_idx];
     if (area == AREA_GLOBAL) begin
       case (global_word)
         REG_ID:         value = BLOCK_ID;
@@ -578,11 +578,11 @@ module rdm_ctrl_regs #(
   logic [IRQ_W-1:0] irq_enable_next;
   logic             refuse_event;
 
-  assign global_write    = access && !refused && pwrite && (area == AREA_GLOBAL);
-  assign clear_drops     = global_write && (global_word == REG_DROPS);
-  assign clear_overruns  = global_write && (global_word == REG_OVERRUNS);
-  assign irq_clear       = (global_write && global_word == REG_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : '0;
-  assign refuse_event    = (apb_state == ST_DONE) && is_command_done && done_error;
+  assign global_write = access && !refused && pwrite && (area == AREA_GLOBAL);
+  assign clear_drops = global_write && (global_word == REG_DROPS);
+  assign clear_overruns = global_write && (global_word == REG_OVERRUNS);
+  assign irq_clear = (global_write && global_word == REG_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : '0;
+  assign refuse_event = (apb_state == ST_DONE) && is_command_done && done_error;
   assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
   assign irq_enable_next = (global_write && global_word == REG_IRQ_ENABLE) ? pwdata[IRQ_W-1:0] : irq_enable;
 
@@ -605,30 +605,30 @@ module rdm_ctrl_regs #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_status    <= '0;
-      irq_enable    <= '0;
-      irq           <= 1'b0;
+      irq_status <= '0;
+      irq_enable <= '0;
+      irq        <= 1'b0;
     end else begin
-      irq_status    <= irq_status_next;
-      irq_enable    <= irq_enable_next;
-      irq           <= (irq_status_next & irq_enable_next) != '0;
+      irq_status <= irq_status_next;
+      irq_enable <= irq_enable_next;
+      irq        <= (irq_status_next & irq_enable_next) != '0;
     end
   end
 
   rdm_ctrl_counter u_drop_count (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear_drops),
-    .event_valid(core.drop_event),
-    .count      (drop_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear_drops),
+      .event_valid(core.drop_event),
+      .count      (drop_count)
   );
 
   rdm_ctrl_counter u_overrun_count (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear_overruns),
-    .event_valid(core.overrun_event),
-    .count      (overrun_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear_overruns),
+      .event_valid(core.overrun_event),
+      .count      (overrun_count)
   );
 
   // COMMAND

@@ -1,22 +1,22 @@
 // Shadow store with one port shared by the unit loads and the host.
 module rdm_ctrl_shadow #(
-  parameter int unsigned NUM_CH    = 48,
-  parameter int unsigned HOST_WAIT = 16,  // cycles a host access yields to unit loads
-  localparam int unsigned IDX_W    = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter int unsigned NUM_CH = 48,
+    parameter int unsigned HOST_WAIT = 16,  // cycles a host access yields to unit loads
+    localparam int unsigned IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  rdm_shadow_rd_if.server        shadow_pwr,
-  rdm_shadow_rd_if.server        shadow_tim,
-  rdm_shadow_rd_if.server        shadow_frm,
-  input  logic                   host_req,
-  input  logic                   host_write,
-  input  logic [IDX_W-1:0]       host_ch,
-  input  logic [3:0]             host_word,
-  input  logic [31:0]            host_wdata,
-  output logic                   host_gnt,
-  output logic                   host_rvalid,
-  output logic [31:0]            host_rdata
+    input  logic                               clk,
+    input  logic                               rst_n,
+           rdm_shadow_rd_if.server             shadow_pwr,
+           rdm_shadow_rd_if.server             shadow_tim,
+           rdm_shadow_rd_if.server             shadow_frm,
+    input  logic                               host_req,
+    input  logic                               host_write,
+    input  logic                   [IDX_W-1:0] host_ch,
+    input  logic                   [      3:0] host_word,
+    input  logic                   [     31:0] host_wdata,
+    output logic                               host_gnt,
+    output logic                               host_rvalid,
+    output logic                   [     31:0] host_rdata
 );
 
   localparam int unsigned UNITS = 3;
@@ -30,8 +30,8 @@ module rdm_ctrl_shadow #(
 
   // REQUESTS
   logic [UNITS-1:0] unit_req;
-  logic [IDX_W-1:0] unit_ch   [UNITS];
-  logic [3:0]       unit_word [UNITS];
+  logic [IDX_W-1:0] unit_ch  [UNITS];
+  logic [      3:0] unit_word[UNITS];
 
   assign unit_req     = {shadow_frm.req, shadow_tim.req, shadow_pwr.req};
   assign unit_ch[0]   = shadow_pwr.ch[IDX_W-1:0];
@@ -44,13 +44,13 @@ module rdm_ctrl_shadow #(
   // ARBITER
   // Units go first and rotate among themselves. A host access that has waited
   // HOST_WAIT cycles takes the next slot, which bounds the APB wait.
-  logic [$clog2(HOST_WAIT+1)-1:0] host_age;
-  logic [1:0]                     last_unit;
-  logic                           host_force;
-  logic                           grant;
-  owner_e                         owner;
-  logic [1:0]                     pick;
-  logic                           pick_valid;
+  logic   [$clog2(HOST_WAIT+1)-1:0] host_age;
+  logic   [                    1:0] last_unit;
+  logic                             host_force;
+  logic                             grant;
+  owner_e                           owner;
+  logic   [                    1:0] pick;
+  logic                             pick_valid;
 
   assign host_force = host_req && (32'(host_age) >= HOST_WAIT);
 
@@ -82,10 +82,10 @@ module rdm_ctrl_shadow #(
     end
   end
 
-  assign host_gnt          = grant && (owner == OWNER_HOST);
-  assign shadow_pwr.gnt    = grant && (owner == OWNER_PWR);
-  assign shadow_tim.gnt    = grant && (owner == OWNER_TIM);
-  assign shadow_frm.gnt    = grant && (owner == OWNER_FRM);
+  assign host_gnt       = grant && (owner == OWNER_HOST);
+  assign shadow_pwr.gnt = grant && (owner == OWNER_PWR);
+  assign shadow_tim.gnt = grant && (owner == OWNER_TIM);
+  assign shadow_frm.gnt = grant && (owner == OWNER_FRM);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,9 +105,9 @@ module rdm_ctrl_shadow #(
 
   // STORE
   logic [IDX_W-1:0] ram_ch;
-  logic [3:0]       ram_word;
+  logic [      3:0] ram_word;
   logic             ram_we;
-  logic [31:0]      ram_rdata;
+  logic [     31:0] ram_rdata;
 
   always_comb begin
     ram_ch   = host_ch;
@@ -121,17 +121,17 @@ module rdm_ctrl_shadow #(
   assign ram_we = host_gnt && host_write;
 
   rdm_ram_1p #(
-    .DEPTH  (NUM_CH * rdm_pkg::SHADOW_WORDS),
-    .WIDTH  (32),
-    .OUT_REG(1'b1)
+      .DEPTH  (NUM_CH * rdm_pkg::SHADOW_WORDS),
+      .WIDTH  (32),
+      .OUT_REG(1'b1)
   ) u_store (
-    .clk  (clk),
-    .en   (grant),
-    .we   (ram_we),
-    .addr ({ram_ch, ram_word}),
-    .wdata(host_wdata),
-    .wmask('1),
-    .rdata(ram_rdata)
+      .clk  (clk),
+      .en   (grant),
+      .we   (ram_we),
+      .addr ({ram_ch, ram_word}),
+      .wdata(host_wdata),
+      .wmask('1),
+      .rdata(ram_rdata)
   );
 
   // READ RETURN

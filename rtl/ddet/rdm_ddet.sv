@@ -2,37 +2,37 @@
 module rdm_ddet
   import rdm_pkg::*;
 #(
-  parameter int unsigned NUM_CH = 48
+    parameter int unsigned NUM_CH = 48
 ) (
-  input  logic           clk,
-  input  logic           rst_n,
-  rdm_tim_ddet_if.sink   in,
-  rdm_ddet_frm_if.source out,
-  rdm_overflow_if.ddet   overflow
+    input logic                  clk,
+    input logic                  rst_n,
+          rdm_tim_ddet_if.sink   in,
+          rdm_ddet_frm_if.source out,
+          rdm_overflow_if.ddet   overflow
 );
 
   localparam int unsigned CTX_ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam int unsigned ZAVG_W     = 40;   // Doppler average, a rail
-  localparam int unsigned ZPROD_W    = 37;   // data-stripped product, a rail
-  localparam int unsigned Y_W        = 20;   // pseudo-matched filter output
-  localparam int unsigned D_W        = 41;   // differential product
-  localparam int unsigned PHASOR_W   = 16;
-  localparam int unsigned MUL_W      = 21;
-  localparam int unsigned PROD_W     = 2 * MUL_W;
-  localparam int unsigned HALF_W     = 21;   // wide sums are split here with a registered carry
-  localparam int unsigned D2_W       = 13;   // residual-corrected symbol
-  localparam int unsigned LEVEL_FRAC = 8;    // fraction bits of the slow level
-  localparam int unsigned LEVEL_K    = 5;
-  localparam int unsigned SLOW_W     = LEVEL_W + LEVEL_FRAC;
+  localparam int unsigned ZAVG_W = 40;  // Doppler average, a rail
+  localparam int unsigned ZPROD_W = 37;  // data-stripped product, a rail
+  localparam int unsigned Y_W = 20;  // pseudo-matched filter output
+  localparam int unsigned D_W = 41;  // differential product
+  localparam int unsigned PHASOR_W = 16;
+  localparam int unsigned MUL_W = 21;
+  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned HALF_W = 21;  // wide sums are split here with a registered carry
+  localparam int unsigned D2_W = 13;  // residual-corrected symbol
+  localparam int unsigned LEVEL_FRAC = 8;  // fraction bits of the slow level
+  localparam int unsigned LEVEL_K = 5;
+  localparam int unsigned SLOW_W = LEVEL_W + LEVEL_FRAC;
   localparam int unsigned FIFO_DEPTH = 4;
-  localparam int unsigned INQ_DEPTH  = NUM_CH;
+  localparam int unsigned INQ_DEPTH = NUM_CH;
   localparam int unsigned INQ_ADDR_W = (INQ_DEPTH > 1) ? $clog2(INQ_DEPTH) : 1;
-  localparam int unsigned INQ_CNT_W  = $clog2(INQ_DEPTH + 1);
+  localparam int unsigned INQ_CNT_W = $clog2(INQ_DEPTH + 1);
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned PRE_MAX    = (1 << (DET_PRE_W - 1)) - 1;
+  localparam int unsigned PRE_MAX = (1 << (DET_PRE_W - 1)) - 1;
 
-  localparam logic signed [2*MUL_W-1:0] PRE_HIGH  = (2 * MUL_W)'(PRE_MAX);
-  localparam logic signed [2*MUL_W-1:0] PRE_LOW   = -(2 * MUL_W)'(PRE_MAX + 1);
+  localparam logic signed [2*MUL_W-1:0] PRE_HIGH = (2 * MUL_W)'(PRE_MAX);
+  localparam logic signed [2*MUL_W-1:0] PRE_LOW = -(2 * MUL_W)'(PRE_MAX + 1);
 
   typedef struct packed {
     item_hdr_t               hdr;
@@ -85,110 +85,113 @@ module rdm_ddet
     logic                     present;
   } out_item_t;
 
-  state_e                      state;
-  logic                        step;
+  state_e state;
+  logic   step;
 
   // SYMBOL REGISTERS
-  item_hdr_t                   hdr;
-  logic signed [ISI_W-1:0]     xm_i;
-  logic signed [ISI_W-1:0]     xm_q;
-  logic signed [ISI_W-1:0]     xp_i;
-  logic signed [ISI_W-1:0]     xp_q;
-  logic                        present;
-  logic [LEVEL_W-1:0]          level;
-  logic                        track;
+  item_hdr_t                 hdr;
+  logic signed [  ISI_W-1:0] xm_i;
+  logic signed [  ISI_W-1:0] xm_q;
+  logic signed [  ISI_W-1:0] xp_i;
+  logic signed [  ISI_W-1:0] xp_q;
+  logic                      present;
+  logic        [LEVEL_W-1:0] level;
+  logic                      track;
 
   // CHANNEL CONTEXT
-  logic signed [ZAVG_W-1:0]    zavg_i;
-  logic signed [ZAVG_W-1:0]    zavg_q;
-  logic signed [Y_W-1:0]       yprev_i;
-  logic signed [Y_W-1:0]       yprev_q;
-  logic                        present_prev;
-  logic [SLOW_W-1:0]           slow_prev;
-  logic [SLOW_W-1:0]           slow;
+  logic signed [ZAVG_W-1:0] zavg_i;
+  logic signed [ZAVG_W-1:0] zavg_q;
+  logic signed [   Y_W-1:0] yprev_i;
+  logic signed [   Y_W-1:0] yprev_q;
+  logic                     present_prev;
+  logic        [SLOW_W-1:0] slow_prev;
+  logic        [SLOW_W-1:0] slow;
 
   // WORKING VALUES
-  logic signed [ZPROD_W-1:0]   z_i;
-  logic signed [ZPROD_W-1:0]   z_q;
-  logic [HALF_W:0]             z_lo_i;       // low half with its carry
-  logic [HALF_W:0]             z_lo_q;
-  logic [ZPROD_W-HALF_W-1:0]   z_hi_a_i;
-  logic [ZPROD_W-HALF_W-1:0]   z_hi_b_i;
-  logic [ZPROD_W-HALF_W-1:0]   z_hi_a_q;
-  logic [ZPROD_W-HALF_W-1:0]   z_hi_b_q;
-  logic signed [Y_W-1:0]       y_i;
-  logic signed [Y_W-1:0]       y_q;
-  logic signed [D_W-1:0]       d_i;
-  logic signed [D_W-1:0]       d_q;
-  logic [PROD_W-1:0]           mul_out_inv;  // the subtrahend, inverted at its own width
-  logic [HALF_W:0]             d_lo_i;       // low half with its carry
-  logic [HALF_W:0]             d_lo_q;
-  logic [PROD_W-HALF_W-1:0]    d_hi_a_i;
-  logic [PROD_W-HALF_W-1:0]    d_hi_b_i;
-  logic [PROD_W-HALF_W-1:0]    d_hi_a_q;
-  logic [PROD_W-HALF_W-1:0]    d_hi_b_q;
-  logic signed [DET_PRE_W-1:0] d1_i;
-  logic signed [DET_PRE_W-1:0] d1_q;
-  logic signed [SOFT_W-1:0]    soft_i;
-  logic signed [SOFT_W-1:0]    soft_q;
+  logic signed [       ZPROD_W-1:0] z_i;
+  logic signed [       ZPROD_W-1:0] z_q;
+  logic        [          HALF_W:0] z_lo_i;  // low half with its carry
+  logic        [          HALF_W:0] z_lo_q;
+  logic        [ZPROD_W-HALF_W-1:0] z_hi_a_i;
+  logic        [ZPROD_W-HALF_W-1:0] z_hi_b_i;
+  logic        [ZPROD_W-HALF_W-1:0] z_hi_a_q;
+  logic        [ZPROD_W-HALF_W-1:0] z_hi_b_q;
+  logic signed [           Y_W-1:0] y_i;
+  logic signed [           Y_W-1:0] y_q;
+  logic signed [           D_W-1:0] d_i;
+  logic signed [           D_W-1:0] d_q;
+  logic        [        PROD_W-1:0] mul_out_inv;  // the subtrahend, inverted at its own width
+  logic        [          HALF_W:0] d_lo_i;  // low half with its carry
+  logic        [          HALF_W:0] d_lo_q;
+  logic        [ PROD_W-HALF_W-1:0] d_hi_a_i;
+  logic        [ PROD_W-HALF_W-1:0] d_hi_b_i;
+  logic        [ PROD_W-HALF_W-1:0] d_hi_a_q;
+  logic        [ PROD_W-HALF_W-1:0] d_hi_b_q;
+  logic signed [     DET_PRE_W-1:0] d1_i;
+  logic signed [     DET_PRE_W-1:0] d1_q;
+  logic signed [        SOFT_W-1:0] soft_i;
+  logic signed [        SOFT_W-1:0] soft_q;
 
   // SHARED MULTIPLIER AND PHASE UNIT
   rdm_ddet_mul_if #(.MUL_W(MUL_W)) mul ();
-  rdm_ddet_phase_if #(.ZAVG_W(ZAVG_W), .PHASOR_W(PHASOR_W)) phase ();
+  rdm_ddet_phase_if #(
+      .ZAVG_W  (ZAVG_W),
+      .PHASOR_W(PHASOR_W)
+  ) phase ();
   logic signed [PROD_W-1:0]    prod [4];
   logic signed [PROD_W-1:0]    mul_out;
 
   // CONTEXT STORE
-  logic                        ctx_rd_en;
-  logic                        ctx_wr_en;
-  ctx_t                        ctx_wr_data;
-  ctx_t                        ctx_rd_data;
-  logic                        burst_end;
+  logic ctx_rd_en;
+  logic ctx_wr_en;
+  ctx_t ctx_wr_data;
+  ctx_t ctx_rd_data;
+  logic burst_end;
 
   // OUTPUT QUEUE
-  out_item_t                   fifo_mem [FIFO_DEPTH];
-  logic [$clog2(FIFO_DEPTH)-1:0] fifo_rd_ptr;
-  logic [$clog2(FIFO_DEPTH)-1:0] fifo_wr_ptr;
-  logic [FIFO_CNT_W-1:0]       fifo_count;
-  logic                        fifo_push;
-  logic                        fifo_pop;
-  out_item_t                   fifo_in;
+  out_item_t                          fifo_mem    [FIFO_DEPTH];
+  logic      [$clog2(FIFO_DEPTH)-1:0] fifo_rd_ptr;
+  logic      [$clog2(FIFO_DEPTH)-1:0] fifo_wr_ptr;
+  logic      [        FIFO_CNT_W-1:0] fifo_count;
+  logic                               fifo_push;
+  logic                               fifo_pop;
+  out_item_t                          fifo_in;
 
   // INPUT QUEUE
-  logic [INQ_ADDR_W-1:0]       inq_wr_ptr;
-  logic [INQ_ADDR_W-1:0]       inq_rd_ptr;
-  logic [INQ_CNT_W-1:0]        inq_count;
-  logic                        inq_push;
-  in_item_t                    inq_wr_data;
-  in_item_t                    inq_rd_data;
+  logic     [INQ_ADDR_W-1:0] inq_wr_ptr;
+  logic     [INQ_ADDR_W-1:0] inq_rd_ptr;
+  logic     [ INQ_CNT_W-1:0] inq_count;
+  logic                      inq_push;
+  in_item_t                  inq_wr_data;
+  in_item_t                  inq_rd_data;
 
-  logic                        accept;
-  logic                        accept_marker;
-  logic                        out_of_reset;
+  logic accept;
+  logic accept_marker;
+  logic out_of_reset;
 
   // DOPPLER AVERAGE
-  logic signed [ZAVG_W-1:0] zbase_i;
-  logic signed [ZAVG_W-1:0] zbase_q;
-  logic signed [ZAVG_W:0]   zdiff_i;
-  logic signed [ZAVG_W:0]   zdiff_q;
-  logic [ZAVG_W:0]          zbase_i_ext;
-  logic [ZAVG_W:0]          zbase_q_ext;
-  logic [ZAVG_W:0]          zbase_i_inv;  // the subtrahend, inverted at its own width
-  logic [ZAVG_W:0]          zbase_q_inv;
-  logic [ZAVG_W-HALF_W:0]   z_high_i;     // z above the split, sign extended
-  logic [ZAVG_W-HALF_W:0]   z_high_q;
-  logic [HALF_W:0]          zd_lo_i;      // low half of z - base with its carry
-  logic [HALF_W:0]          zd_lo_q;
-  logic signed [ZAVG_W-1:0] zbase_i_q;
-  logic signed [ZAVG_W-1:0] zbase_q_q;
-  logic signed [ZAVG_W:0]   zdiff_i_q;
-  logic signed [ZAVG_W:0]   zdiff_q_q;
-  logic [HALF_W:0]          zsum_lo_i;
-  logic [HALF_W:0]          zsum_lo_q;
-  logic [ZAVG_W-HALF_W:0]   zsum_hi_a_i;
-  logic [ZAVG_W-HALF_W:0]   zsum_hi_b_i;
-  logic [ZAVG_W-HALF_W:0]   zsum_hi_a_q;
-  logic [ZAVG_W-HALF_W:0]   zsum_hi_b_q;
+  logic signed [     ZAVG_W-1:0] zbase_i;
+  logic signed [     ZAVG_W-1:0] zbase_q;
+  logic signed [       ZAVG_W:0] zdiff_i;
+  logic signed [       ZAVG_W:0] zdiff_q;
+  logic        [       ZAVG_W:0] zbase_i_ext;
+  logic        [       ZAVG_W:0] zbase_q_ext;
+  logic        [       ZAVG_W:0] zbase_i_inv;  // the subtrahend, inverted at its own width
+  logic        [       ZAVG_W:0] zbase_q_inv;
+  logic        [ZAVG_W-HALF_W:0] z_high_i;  // z above the split, sign extended
+  logic        [ZAVG_W-HALF_W:0] z_high_q;
+  logic        [       HALF_W:0] zd_lo_i;  // low half of z - base with its carry
+  logic        [       HALF_W:0] zd_lo_q;
+  logic signed [     ZAVG_W-1:0] zbase_i_q;
+  logic signed [     ZAVG_W-1:0] zbase_q_q;
+  logic signed [       ZAVG_W:0] zdiff_i_q;
+  logic signed [       ZAVG_W:0] zdiff_q_q;
+  logic        [       HALF_W:0] zsum_lo_i;
+  logic        [       HALF_W:0] zsum_lo_q;
+  logic        [ZAVG_W-HALF_W:0] zsum_hi_a_i;
+  logic        [ZAVG_W-HALF_W:0] zsum_hi_b_i;
+  logic        [ZAVG_W-HALF_W:0] zsum_hi_a_q;
+  logic        [ZAVG_W-HALF_W:0] zsum_hi_b_q;
 
   // ROUNDING HELPERS
   // Rounds by one shift of s - 1, an increment and a final halving, which equals
@@ -241,25 +244,24 @@ module rdm_ddet
   end
 
   rdm_ram_2p #(
-    .DEPTH  (INQ_DEPTH),
-    .WIDTH  ($bits(in_item_t)),
-    .OUT_REG(1'b1)
+      .DEPTH  (INQ_DEPTH),
+      .WIDTH  ($bits(in_item_t)),
+      .OUT_REG(1'b1)
   ) u_inq_ram (
-    .clk    (clk),
-    .wr_en  (inq_push),
-    .wr_addr(inq_wr_ptr),
-    .wr_data(inq_wr_data),
-    .rd_en  (accept),
-    .rd_addr(inq_rd_ptr),
-    .rd_data(inq_rd_data)
+      .clk    (clk),
+      .wr_en  (inq_push),
+      .wr_addr(inq_wr_ptr),
+      .wr_data(inq_wr_data),
+      .rd_en  (accept),
+      .rd_addr(inq_rd_ptr),
+      .rd_data(inq_rd_data)
   );
 
   // ITEM SELECTION
   // An item is taken only with a free output slot, and it leaves before the next is taken.
-  assign accept        = (state == ST_IDLE) && (inq_count != '0) &&
-                         (fifo_count < FIFO_CNT_W'(FIFO_DEPTH));
+  assign accept = (state == ST_IDLE) && (inq_count != '0) && (fifo_count < FIFO_CNT_W'(FIFO_DEPTH));
   assign accept_marker = (state == ST_FETCH) && step && (inq_rd_data.hdr.kind == KIND_APPLY);
-  assign ctx_rd_en     = (state == ST_FETCH) && step && !accept_marker;
+  assign ctx_rd_en = (state == ST_FETCH) && step && !accept_marker;
 
   // SEQUENCER
   always_ff @(posedge clk) begin
@@ -344,10 +346,12 @@ module rdm_ddet
       zavg_i <= burst_end ? '0 : ctx_rd_data.zavg_i;
       zavg_q <= burst_end ? '0 : ctx_rd_data.zavg_q;
     end else if (state == ST_ZHIGH && present) begin
-      zavg_i <= ZAVG_W'({zsum_hi_a_i + zsum_hi_b_i + (ZAVG_W + 1 - HALF_W)'(zsum_lo_i[HALF_W]),
-                         zsum_lo_i[HALF_W-1:0]});
-      zavg_q <= ZAVG_W'({zsum_hi_a_q + zsum_hi_b_q + (ZAVG_W + 1 - HALF_W)'(zsum_lo_q[HALF_W]),
-                         zsum_lo_q[HALF_W-1:0]});
+      zavg_i <= ZAVG_W'({
+        zsum_hi_a_i + zsum_hi_b_i + (ZAVG_W + 1 - HALF_W)'(zsum_lo_i[HALF_W]), zsum_lo_i[HALF_W-1:0]
+      });
+      zavg_q <= ZAVG_W'({
+        zsum_hi_a_q + zsum_hi_b_q + (ZAVG_W + 1 - HALF_W)'(zsum_lo_q[HALF_W]), zsum_lo_q[HALF_W-1:0]
+      });
     end
   end
 
@@ -356,10 +360,10 @@ module rdm_ddet
   always_comb begin
     mul.issue = (state == ST_ZMUL) || (state == ST_TMUL) ||
                 (state == ST_DMUL) || (state == ST_UMUL);
-    mul.a_re  = '0;
-    mul.a_im  = '0;
-    mul.b_re  = '0;
-    mul.b_im  = '0;
+    mul.a_re = '0;
+    mul.a_im = '0;
+    mul.b_re = '0;
+    mul.b_im = '0;
     case (state)
       ST_ZMUL: begin
         mul.a_re = MUL_W'(xp_i);
@@ -396,17 +400,17 @@ module rdm_ddet
   assign mul_out = mul.result[3];
 
   rdm_ddet_mul #(
-    .MUL_W(MUL_W)
+      .MUL_W(MUL_W)
   ) u_mul (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .pass (mul)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .pass (mul)
   );
 
   // DATA STRIPPING AND DOPPLER AVERAGE
   always_ff @(posedge clk) begin
     if (state == ST_ZMUL && mul.done) begin
-      z_lo_i   <= (HALF_W + 1)'(prod[0][HALF_W-1:0]) + (HALF_W + 1)'(prod[1][HALF_W-1:0]);
+      z_lo_i <= (HALF_W + 1)'(prod[0][HALF_W-1:0]) + (HALF_W + 1)'(prod[1][HALF_W-1:0]);
       z_lo_q   <= (HALF_W + 1)'(prod[2][HALF_W-1:0]) + (HALF_W + 1)'(mul_out_inv[HALF_W-1:0]) +
                   (HALF_W + 1)'(1);
       z_hi_a_i <= prod[0][ZPROD_W-1:HALF_W];
@@ -474,12 +478,12 @@ module rdm_ddet
   assign phase.z_q   = zavg_q;
 
   rdm_ddet_phase #(
-    .ZAVG_W  (ZAVG_W),
-    .PHASOR_W(PHASOR_W)
+      .ZAVG_W  (ZAVG_W),
+      .PHASOR_W(PHASOR_W)
   ) u_phase (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .phase(phase)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase)
   );
 
   // PSEUDO-MATCHED FILTER
@@ -513,14 +517,14 @@ module rdm_ddet
   // The shift and the clamp take a cycle each to keep the barrel shifter off the compare.
   logic signed [PROD_W-1:0] scaled_i;
   logic signed [PROD_W-1:0] scaled_q;
-  logic [5:0]               level_shift;
+  logic        [       5:0] level_shift;
 
   // SLOW LEVEL
   // A symbol in acquisition restarts the average at its own exponent. The average and the
   // shift are known long before SCALE, so ZMUL updates the average and ZSUM rounds it.
-  logic signed [SLOW_W:0]  slow_diff;
-  logic [SLOW_W-1:0]       slow_step;
-  logic [LEVEL_W-1:0]      slow_exponent;
+  logic signed [   SLOW_W:0] slow_diff;
+  logic        [ SLOW_W-1:0] slow_step;
+  logic        [LEVEL_W-1:0] slow_exponent;
 
   assign slow_diff     = $signed({1'b0, level, LEVEL_FRAC'(0)}) - $signed({1'b0, slow_prev});
   assign slow_step     = SLOW_W'(slow_diff >>> LEVEL_K);
@@ -531,8 +535,7 @@ module rdm_ddet
       slow <= track ? slow_prev + slow_step : {level, LEVEL_FRAC'(0)};
     end
     if (state == ST_ZSUM) begin
-      level_shift <= (slow_exponent > LEVEL_W'(NORM_C)) ?
-                     6'(slow_exponent - LEVEL_W'(NORM_C)) : '0;
+      level_shift <= (slow_exponent > LEVEL_W'(NORM_C)) ? 6'(slow_exponent - LEVEL_W'(NORM_C)) : '0;
     end
   end
 
@@ -570,8 +573,8 @@ module rdm_ddet
   end
 
   // RESIDUAL DOPPLER REMOVAL
-  logic signed [D2_W-1:0]  d2_i;
-  logic signed [D2_W-1:0]  d2_q;
+  logic signed [D2_W-1:0] d2_i;
+  logic signed [D2_W-1:0] d2_q;
 
   always_ff @(posedge clk) begin
     if (state == ST_UMUL && mul.done) begin
@@ -582,15 +585,15 @@ module rdm_ddet
 
   // SOFT LIMITER
   rdm_ddet_limit #(
-    .D2_W(D2_W)
+      .D2_W(D2_W)
   ) u_limit (
-    .clk   (clk),
-    .find  (state == ST_LIMIT),
-    .apply (state == ST_SOFT),
-    .d2_i  (d2_i),
-    .d2_q  (d2_q),
-    .soft_i(soft_i),
-    .soft_q(soft_q)
+      .clk   (clk),
+      .find  (state == ST_LIMIT),
+      .apply (state == ST_SOFT),
+      .d2_i  (d2_i),
+      .d2_q  (d2_q),
+      .soft_i(soft_i),
+      .soft_q(soft_q)
   );
 
   // CONTEXT STORE
@@ -606,17 +609,17 @@ module rdm_ddet
   end
 
   rdm_ram_2p #(
-    .DEPTH  (NUM_CH),
-    .WIDTH  (CTX_W),
-    .OUT_REG(1'b1)
+      .DEPTH  (NUM_CH),
+      .WIDTH  (CTX_W),
+      .OUT_REG(1'b1)
   ) u_ctx_ram (
-    .clk    (clk),
-    .wr_en  (ctx_wr_en),
-    .wr_addr(accept_marker ? CTX_ADDR_W'(inq_rd_data.hdr.ch) : CTX_ADDR_W'(hdr.ch)),
-    .wr_data(ctx_wr_data),
-    .rd_en  (ctx_rd_en),
-    .rd_addr(CTX_ADDR_W'(inq_rd_data.hdr.ch)),
-    .rd_data(ctx_rd_data)
+      .clk    (clk),
+      .wr_en  (ctx_wr_en),
+      .wr_addr(accept_marker ? CTX_ADDR_W'(inq_rd_data.hdr.ch) : CTX_ADDR_W'(hdr.ch)),
+      .wr_data(ctx_wr_data),
+      .rd_en  (ctx_rd_en),
+      .rd_addr(CTX_ADDR_W'(inq_rd_data.hdr.ch)),
+      .rd_data(ctx_rd_data)
   );
 
   // OUTPUT QUEUE

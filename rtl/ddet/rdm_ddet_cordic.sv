@@ -1,19 +1,19 @@
 // Iterative CORDIC, one micro-rotation a cycle, in vectoring or rotation mode.
 module rdm_ddet_cordic #(
-  parameter int unsigned XY_W = 22,
-  parameter int unsigned Z_W  = 24
+    parameter int unsigned XY_W = 22,
+    parameter int unsigned Z_W  = 24
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   start,
-  input  logic                   vectoring,   // drive Y to zero, else drive Z to zero
-  input  logic signed [XY_W-1:0] x_in,
-  input  logic signed [XY_W-1:0] y_in,
-  input  logic signed [Z_W-1:0]  z_in,
-  output logic                   done,
-  output logic signed [XY_W-1:0] x_out,
-  output logic signed [XY_W-1:0] y_out,
-  output logic signed [Z_W-1:0]  z_out
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   start,
+    input  logic                   vectoring,  // drive Y to zero, else drive Z to zero
+    input  logic signed [XY_W-1:0] x_in,
+    input  logic signed [XY_W-1:0] y_in,
+    input  logic signed [ Z_W-1:0] z_in,
+    output logic                   done,
+    output logic signed [XY_W-1:0] x_out,
+    output logic signed [XY_W-1:0] y_out,
+    output logic signed [ Z_W-1:0] z_out
 );
 
   localparam int unsigned ITERATIONS = 16;
@@ -42,10 +42,10 @@ module rdm_ddet_cordic #(
 
   logic                   running;
   logic                   mode_vectoring;
-  logic [3:0]             step;
+  logic        [     3:0] step;
   logic signed [XY_W-1:0] x_reg;
   logic signed [XY_W-1:0] y_reg;
-  logic signed [Z_W-1:0]  z_reg;
+  logic signed [ Z_W-1:0] z_reg;
   logic signed [XY_W-1:0] x_shifted;
   logic signed [XY_W-1:0] y_shifted;
   logic                   counter_clockwise;

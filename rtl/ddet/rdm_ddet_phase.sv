@@ -24,37 +24,37 @@ module rdm_ddet_phase #(
     PH_ROT2
   } phase_state_e;
 
-  phase_state_e                state;
+  phase_state_e state;
 
   // NORMALIZATION
-  logic         [  ZAVG_W-1:0] zmag_i;
-  logic         [  ZAVG_W-1:0] zmag_q;
-  logic         [  ZAVG_W-1:0] zmag_i_q;
-  logic         [  ZAVG_W-1:0] zmag_q_q;
-  logic         [  ZAVG_W-1:0] zmag_max;
-  logic         [ SHIFT_W-1:0] zbits;
-  logic         [ SHIFT_W-1:0] norm_shift;
-  logic                        z_zero;
-  logic signed  [    XY_W-1:0] vec_x;
-  logic signed  [    XY_W-1:0] vec_y;
-  logic                        vec_negate;
+  logic        [ ZAVG_W-1:0] zmag_i;
+  logic        [ ZAVG_W-1:0] zmag_q;
+  logic        [ ZAVG_W-1:0] zmag_i_q;
+  logic        [ ZAVG_W-1:0] zmag_q_q;
+  logic        [ ZAVG_W-1:0] zmag_max;
+  logic        [SHIFT_W-1:0] zbits;
+  logic        [SHIFT_W-1:0] norm_shift;
+  logic                      z_zero;
+  logic signed [   XY_W-1:0] vec_x;
+  logic signed [   XY_W-1:0] vec_y;
+  logic                      vec_negate;
 
   // ROTATION
-  logic signed  [PHASOR_W-1:0] phi;
-  logic signed  [PHASOR_W-1:0] rot_angle;
-  logic signed  [    XY_W-1:0] rot_x;
-  logic signed  [    XY_W-1:0] rot_y;
+  logic signed [PHASOR_W-1:0] phi;
+  logic signed [PHASOR_W-1:0] rot_angle;
+  logic signed [    XY_W-1:0] rot_x;
+  logic signed [    XY_W-1:0] rot_y;
 
   // CORDIC
-  logic                        cordic_start;
-  logic                        cordic_vectoring;
-  logic signed  [    XY_W-1:0] cordic_x_in;
-  logic signed  [    XY_W-1:0] cordic_y_in;
-  logic signed  [ ANGLE_W-1:0] cordic_z_in;
-  logic                        cordic_done;
-  logic signed  [    XY_W-1:0] cordic_x;
-  logic signed  [    XY_W-1:0] cordic_y;
-  logic signed  [ ANGLE_W-1:0] cordic_z;
+  logic                      cordic_start;
+  logic                      cordic_vectoring;
+  logic signed [   XY_W-1:0] cordic_x_in;
+  logic signed [   XY_W-1:0] cordic_y_in;
+  logic signed [ANGLE_W-1:0] cordic_z_in;
+  logic                      cordic_done;
+  logic signed [   XY_W-1:0] cordic_x;
+  logic signed [   XY_W-1:0] cordic_y;
+  logic signed [ANGLE_W-1:0] cordic_z;
 
   function automatic logic signed [PHASOR_W-1:0] phasor_round(logic signed [XY_W-1:0] value);
     return PHASOR_W'((value + XY_W'(2)) >>> 2);

@@ -5,12 +5,12 @@ module rdm_dec
 #(
     parameter int unsigned NUM_CH = 48
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-           rdm_frm_dec_if.sink   in,
-           rdm_dil_rd_if.reader  dil,
-           rdm_dec_out_if.source out,
-           rdm_overflow_if.dec   overflow
+    input logic                 clk,
+    input logic                 rst_n,
+          rdm_frm_dec_if.sink   in,
+          rdm_dil_rd_if.reader  dil,
+          rdm_dec_out_if.source out,
+          rdm_overflow_if.dec   overflow
 );
 
   // Jobs that can wait, from the worst case in the design note: a block of 256 steps takes at
@@ -59,18 +59,18 @@ module rdm_dec
   // BLOCK READER
   // A BLOCK starts when its survivor bank has been released by the traceback, and every job
   // enters the trace queue as it starts, so markers keep their place between the blocks.
-  trace_job_t                trace_in;
-  logic                      trace_full;
-  logic                      trace_pop;
-  logic                      trace_valid;
-  trace_job_t                trace_head;
-  logic                      trace_overflow;
+  trace_job_t trace_in;
+  logic       trace_full;
+  logic       trace_pop;
+  logic       trace_valid;
+  trace_job_t trace_head;
+  logic       trace_overflow;
 
   logic                      reading;
   logic                      write_bank;
   logic        [        1:0] bank_busy;
   logic        [        1:0] bank_ready;
-  logic        [ STEP_W-1:0] bank_last_step [2];
+  logic        [ STEP_W-1:0] bank_last_step[2];
   logic        [SHAPE_W-2:0] last_row;
   logic        [SHAPE_W-2:0] last_col;
   logic        [INDEX_W-1:0] row;

@@ -32,14 +32,14 @@ module rdm_dec_queue #(
   logic [  WIDTH-1:0] read_data;
 
   // HEAD BUFFER
-  logic [  WIDTH-1:0] head_mem                                          [HEAD_DEPTH];
-  logic [ HEAD_W-1:0] head_rd;
-  logic [ HEAD_W-1:0] head_wr;
-  logic [   HEAD_W:0] head_count;
-  logic [        1:0] read_pending;  // reads in flight, one bit a stage
-  logic [   HEAD_W:0] head_reserved;
-  logic               arrive;
-  logic               take;
+  logic [ WIDTH-1:0] head_mem                                          [HEAD_DEPTH];
+  logic [HEAD_W-1:0] head_rd;
+  logic [HEAD_W-1:0] head_wr;
+  logic [  HEAD_W:0] head_count;
+  logic [       1:0] read_pending;  // reads in flight, one bit a stage
+  logic [  HEAD_W:0] head_reserved;
+  logic              arrive;
+  logic              take;
 
   function automatic logic [ADDR_W-1:0] next_ptr(input logic [ADDR_W-1:0] ptr);
     return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;

@@ -5,16 +5,16 @@ module rdm_frm
 #(
     parameter int unsigned NUM_CH = 48
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-           rdm_ddet_frm_if.sink    in,
-           rdm_frm_dec_if.source   out,
-           rdm_dil_rd_if.owner     dil,
-           rdm_burst_fb_if.framer  fb,
-           rdm_park_if.framer      park,
-           rdm_frm_evt_if.framer   evt,
-           rdm_shadow_rd_if.client shadow,
-           rdm_overflow_if.frm     overflow
+    input logic                   clk,
+    input logic                   rst_n,
+          rdm_ddet_frm_if.sink    in,
+          rdm_frm_dec_if.source   out,
+          rdm_dil_rd_if.owner     dil,
+          rdm_burst_fb_if.framer  fb,
+          rdm_park_if.framer      park,
+          rdm_frm_evt_if.framer   evt,
+          rdm_shadow_rd_if.client shadow,
+          rdm_overflow_if.frm     overflow
 );
 
   localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -256,8 +256,8 @@ module rdm_frm
   // Control may drop the request when a flush replaces the commit, while symbols stamped before the
   // flush are still on their way. The framer keeps the commit until the channel's marker passes, and
   // ignores a request still high after that marker until it has been seen low.
-  logic                  commit_held [NUM_CH];
-  logic [   STAMP_W-1:0] commit_stamp[NUM_CH];
+  logic               commit_held [NUM_CH];
+  logic [STAMP_W-1:0] commit_stamp[NUM_CH];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -3,10 +3,10 @@ module rdm_frm_chk
   import rdm_pkg::*;
   import rdm_frm_pkg::*;
 #(
-    parameter int unsigned NUM_CH = 48,
-    parameter int unsigned JOB_DEPTH = 64,
-    localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1,
-    localparam int unsigned DIL_ADDR_W = CH_IDX_W + 1 + 2 * POS_W,
+    parameter  int unsigned NUM_CH      = 48,
+    parameter  int unsigned JOB_DEPTH   = 64,
+    localparam int unsigned CH_IDX_W    = (NUM_CH > 1) ? $clog2(NUM_CH) : 1,
+    localparam int unsigned DIL_ADDR_W  = CH_IDX_W + 1 + 2 * POS_W,
     localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 2)
 ) (
     input logic                          clk,
@@ -207,10 +207,10 @@ module rdm_frm_chk
   // the least time from the last read of a half to the first write that refills it. The second
   // is the margin that the two assertions above guard, and the run prints both at its end.
   longint unsigned                cycle;
-  longint unsigned                pushed_at     [NUM_CH][2];
-  longint unsigned                read_at       [NUM_CH][2];
-  logic            [         1:0] read_seen     [NUM_CH];
-  logic            [         1:0] refilling     [NUM_CH];
+  longint unsigned                pushed_at    [NUM_CH] [2];
+  longint unsigned                read_at      [NUM_CH] [2];
+  logic            [         1:0] read_seen    [NUM_CH];
+  logic            [         1:0] refilling    [NUM_CH];
   longint unsigned                longest_wait;
   longint unsigned                least_margin;
   logic            [CH_IDX_W-1:0] wait_ch;
@@ -262,8 +262,9 @@ module rdm_frm_chk
       $display("rdm_frm: longest BLOCK wait %0d cycles (channel %0d)", longest_wait, wait_ch);
     end
     if (least_margin != '1) begin
-      $display("rdm_frm: least margin from a half's last read to its refill %0d cycles (channel %0d)",
-               least_margin, margin_ch);
+      $display(
+          "rdm_frm: least margin from a half's last read to its refill %0d cycles (channel %0d)",
+          least_margin, margin_ch);
     end
   end
 

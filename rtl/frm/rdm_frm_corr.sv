@@ -36,18 +36,18 @@ module rdm_frm_corr
   localparam int unsigned DELAY = 3;  // tap issue to final sum
 
   // ISSUE STAGE
-  logic                   iss_valid;
-  desc_t                  iss_desc;
-  logic                   iss_corr;
-  logic                   iss_first;
-  logic  [     LEN_W-1:0] iss_age;  // age of the symbol read this cycle
-  logic  [HIST_PTR_W-1:0] iss_ptr;
-  logic  [    FILL_W-1:0] iss_fill;
-  logic  [ PATTERN_W-1:0] iss_pattern;
-  logic  [     LEN_W-1:0] iss_len;
-  logic                   iss_enough;  // L symbols since the restart, or since the close for a sync word
-  logic                   iss_last;
-  logic                   iss_use;
+  logic iss_valid;
+  desc_t iss_desc;
+  logic iss_corr;
+  logic iss_first;
+  logic [LEN_W-1:0] iss_age;  // age of the symbol read this cycle
+  logic [HIST_PTR_W-1:0] iss_ptr;
+  logic [FILL_W-1:0] iss_fill;
+  logic [PATTERN_W-1:0] iss_pattern;
+  logic [LEN_W-1:0] iss_len;
+  logic iss_enough;  // L symbols since the restart, or since the close for a sync word
+  logic iss_last;
+  logic iss_use;
 
   assign iss_last   = !iss_corr || iss_age == '0;
   assign iss_use    = iss_corr && FILL_W'(iss_age) < iss_fill;
@@ -174,10 +174,10 @@ module rdm_frm_corr
   end
 
   // DESCRIPTOR DELAY
-  logic             delay_valid [DELAY];
-  desc_t            delay_desc  [DELAY];
-  logic [LEN_W-1:0] delay_len   [DELAY];
-  logic             delay_enough[DELAY];
+  logic              delay_valid [DELAY];
+  desc_t             delay_desc  [DELAY];
+  logic  [LEN_W-1:0] delay_len   [DELAY];
+  logic              delay_enough[DELAY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -224,7 +224,7 @@ module rdm_frm_corr
   // A nearly empty window (the zeros after a restart, or silence) must not fire.
   logic [ABS_W-1:0] abs_floor;
 
-  assign abs_floor   = ABS_W'(delay_len[DELAY-1]) << 3;
+  assign abs_floor = ABS_W'(delay_len[DELAY-1]) << 3;
   assign corr_scaled = PROD_W'(unsigned'(acc_corr)) << 4;
   assign detect      = acc_corr > 0 && corr_scaled >= thr_abs && acc_abs >= abs_floor &&
                        delay_enough[DELAY-1];

@@ -3,39 +3,39 @@ module rdm_frm_cov
   import rdm_pkg::*;
   import rdm_frm_pkg::*;
 #(
-    parameter int unsigned NUM_CH = 48,
-    localparam int unsigned IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
+    parameter  int unsigned NUM_CH = 48,
+    localparam int unsigned IDX_W  = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               accept,        // context stores read
-    input logic               s1_valid,
-    input logic               s2_valid,      // context read data in use
-    input logic               state_same,    // state store output equals its unregistered data
-    input logic               held_valid,
-    input logic               hazard,
-    input logic               report_valid,
-    input logic               post_found,    // a burst closes on its postamble
-    input logic [INDEX_W-1:0] post_index,    // symbol index in the block when it is found
-    input logic [  LEN_W-1:0] post_len,
-    input logic [  WIN_W-1:0] post_win,
+    input logic clk,
+    input logic rst_n,
+    input logic accept,  // context stores read
+    input logic s1_valid,
+    input logic s2_valid,  // context read data in use
+    input logic state_same,  // state store output equals its unregistered data
+    input logic held_valid,
+    input logic hazard,
+    input logic report_valid,
+    input logic post_found,  // a burst closes on its postamble
+    input logic [INDEX_W-1:0] post_index,  // symbol index in the block when it is found
+    input logic [LEN_W-1:0] post_len,
+    input logic [WIN_W-1:0] post_win,
     // park after a commit inside a sync word
-    input logic               in_taken,      // a symbol (not a marker) enters the framer
-    input logic [   CH_W-1:0] in_ch,
+    input logic in_taken,  // a symbol (not a marker) enters the framer
+    input logic [CH_W-1:0] in_ch,
     input logic [STAMP_W-1:0] in_stamp,
-    input logic               in_present,
-    input logic               open_push,     // an OPEN job enters the queue
-    input logic [   CH_W-1:0] open_ch_field,
+    input logic in_present,
+    input logic open_push,  // an OPEN job enters the queue
+    input logic [CH_W-1:0] open_ch_field,
     input logic [STAMP_W-1:0] open_stamp,
-    input logic [NUM_CH-1:0]  park_req,
-    input logic [STAMP_W-1:0] commit_stamp [NUM_CH],
-    input logic [   CH_W-1:0] report_ch,
+    input logic [NUM_CH-1:0] park_req,
+    input logic [STAMP_W-1:0] commit_stamp[NUM_CH],
+    input logic [CH_W-1:0] report_ch,
     input logic [STAMP_W-1:0] report_stamp,
-    input logic               shadow_gnt,
-    input logic [   CH_W-1:0] shadow_ch,
-    input logic [        3:0] shadow_word,
-    input logic               shadow_rvalid,
-    input logic [        5:0] shadow_sync_len
+    input logic shadow_gnt,
+    input logic [CH_W-1:0] shadow_ch,
+    input logic [3:0] shadow_word,
+    input logic shadow_rvalid,
+    input logic [5:0] shadow_sync_len
 );
 
   // The first edge resets the control state, so checks start at the second.
@@ -52,8 +52,11 @@ module rdm_frm_cov
   a_no_read_before_use :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) accept |=> !s2_valid);
   a_use_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      s2_valid |-> $past(s1_valid) || $past(s2_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) s2_valid |-> $past(
+      s1_valid
+  ) || $past(
+      s2_valid
+  ));
   a_stage_after_read :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) s1_valid |-> $past(accept));
   a_state_same_in_use :
@@ -79,22 +82,22 @@ module rdm_frm_cov
   localparam int unsigned RING = 4;
   localparam int unsigned LOADS = 8;
 
-  logic [         15:0] sym_count    [NUM_CH];
-  logic [STAMP_W-1:0]   ring_stamp   [NUM_CH][RING];
-  logic                 ring_present [NUM_CH][RING];
-  logic                 sync_armed   [NUM_CH];
-  logic [         15:0] arm_index    [NUM_CH];
-  logic                 sync_commit  [NUM_CH];
-  logic [          5:0] sync_len     [NUM_CH];
-  logic [   CH_W-1:0]   load_ch      [LOADS];
-  logic [          3:0] load_word    [LOADS];
-  logic [          2:0] load_head;
-  logic [          2:0] load_tail;
-  logic [    IDX_W-1:0] sym_ch;
-  logic [    IDX_W-1:0] open_ch;
-  logic [    IDX_W-1:0] park_ch;
-  logic                 open_in_sync;
-  logic                 park_hit;
+  logic [       15:0] sym_count    [NUM_CH];
+  logic [STAMP_W-1:0] ring_stamp   [NUM_CH] [RING];
+  logic               ring_present [NUM_CH] [RING];
+  logic               sync_armed   [NUM_CH];
+  logic [       15:0] arm_index    [NUM_CH];
+  logic               sync_commit  [NUM_CH];
+  logic [        5:0] sync_len     [NUM_CH];
+  logic [   CH_W-1:0] load_ch      [ LOADS];
+  logic [        3:0] load_word    [ LOADS];
+  logic [        2:0] load_head;
+  logic [        2:0] load_tail;
+  logic [  IDX_W-1:0] sym_ch;
+  logic [  IDX_W-1:0] open_ch;
+  logic [  IDX_W-1:0] park_ch;
+  logic               open_in_sync;
+  logic               park_hit;
 
   assign sym_ch  = IDX_W'(in_ch);
   assign open_ch = IDX_W'(open_ch_field);
@@ -157,7 +160,9 @@ module rdm_frm_cov
         ring_stamp[sym_ch][sym_count[sym_ch][1:0]]   <= in_stamp;
         ring_present[sym_ch][sym_count[sym_ch][1:0]] <= in_present;
         sym_count[sym_ch]                            <= sym_count[sym_ch] + 1'b1;
-        if (park_req[sym_ch] && !sync_armed[sym_ch] && stamp_reached(in_stamp, commit_stamp[sym_ch])) begin
+        if (park_req[sym_ch] && !sync_armed[sym_ch] && stamp_reached(
+                in_stamp, commit_stamp[sym_ch]
+            )) begin
           sync_armed[sym_ch] <= 1'b1;
           arm_index[sym_ch]  <= sym_count[sym_ch];
         end
@@ -188,34 +193,34 @@ endmodule
 bind rdm_frm rdm_frm_cov #(
     .NUM_CH(NUM_CH)
 ) u_cov (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .accept      (accept),
-    .s1_valid    (s1_valid),
-    .s2_valid    (s2_valid),
-    .state_same  (state_rdata == u_state.read_data),
-    .held_valid  (held_valid),
-    .hazard      (hazard),
+    .clk(clk),
+    .rst_n(rst_n),
+    .accept(accept),
+    .s1_valid(s1_valid),
+    .s2_valid(s2_valid),
+    .state_same(state_rdata == u_state.read_data),
+    .held_valid(held_valid),
+    .hazard(hazard),
     .report_valid(park.report_valid),
     .post_found  (u_tail.data_job && u_tail.data_job_fields.job == rdm_pkg::JOB_CLOSE &&
                   u_tail.data_job_fields.cause == rdm_pkg::END_NORMAL),
-    .post_index  (u_tail.state.index),
-    .post_len    (u_tail.cfg.post_len),
-    .post_win    (u_tail.cfg.post_win),
-    .in_taken     (in.valid && in.ready && in.hdr.kind == rdm_pkg::KIND_DATA),
-    .in_ch        (in.hdr.ch),
-    .in_stamp     (in.hdr.stamp),
-    .in_present   (in.present),
-    .open_push    (job_push && job.hdr.kind == rdm_pkg::KIND_DATA && job.job == rdm_pkg::JOB_OPEN),
+    .post_index(u_tail.state.index),
+    .post_len(u_tail.cfg.post_len),
+    .post_win(u_tail.cfg.post_win),
+    .in_taken(in.valid && in.ready && in.hdr.kind == rdm_pkg::KIND_DATA),
+    .in_ch(in.hdr.ch),
+    .in_stamp(in.hdr.stamp),
+    .in_present(in.present),
+    .open_push(job_push && job.hdr.kind == rdm_pkg::KIND_DATA && job.job == rdm_pkg::JOB_OPEN),
     .open_ch_field(job.hdr.ch),
-    .open_stamp   (job.hdr.stamp),
-    .park_req     (park.req),
-    .commit_stamp (park.commit_stamp),
-    .report_ch    (park.report_ch),
-    .report_stamp (park.report_stamp),
-    .shadow_gnt   (shadow.gnt),
-    .shadow_ch    (shadow.ch),
-    .shadow_word  (shadow.word),
+    .open_stamp(job.hdr.stamp),
+    .park_req(park.req),
+    .commit_stamp(park.commit_stamp),
+    .report_ch(park.report_ch),
+    .report_stamp(park.report_stamp),
+    .shadow_gnt(shadow.gnt),
+    .shadow_ch(shadow.ch),
+    .shadow_word(shadow.word),
     .shadow_rvalid(shadow.rvalid),
     .shadow_sync_len(shadow.rdata[5:0])
 );

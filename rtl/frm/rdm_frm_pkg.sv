@@ -62,7 +62,7 @@ package rdm_frm_pkg;
     logic [POS_W-1:0]      row;
     logic [POS_W-1:0]      col;
     logic [FADE_RUN_W-1:0] fade_run;
-    logic [HIST_PTR_W-1:0] searched;  // symbols since the restart or the last close, stops at 31
+    logic [HIST_PTR_W-1:0] searched;    // symbols since the restart or the last close, stops at 31
   } state_t;
 
   // One item on its way from the context read to the tail

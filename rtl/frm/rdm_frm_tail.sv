@@ -3,8 +3,8 @@ module rdm_frm_tail
   import rdm_pkg::*;
   import rdm_frm_pkg::*;
 #(
-    parameter int unsigned NUM_CH = 48,
-    localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1,
+    parameter  int unsigned NUM_CH     = 48,
+    localparam int unsigned CH_IDX_W   = (NUM_CH > 1) ? $clog2(NUM_CH) : 1,
     localparam int unsigned DIL_ADDR_W = CH_IDX_W + 1 + 2 * POS_W
 ) (
     input  logic                    clk,
@@ -54,9 +54,9 @@ module rdm_frm_tail
     MARK_LOAD
   } mark_e;
 
-  mark_e                      mark_state;
-  item_hdr_t                  mark_hdr;
-  logic                       mark_half;
+  mark_e     mark_state;
+  item_hdr_t mark_hdr;
+  logic      mark_half;
 
   // SYMBOL STEP
   // The history position and the live flag are spent before the tail.
@@ -170,12 +170,12 @@ module rdm_frm_tail
     end
   end
 
-  assign dil_addr  = {item.hdr.ch[CH_IDX_W-1:0], state.half, state.row, state.col};
+  assign dil_addr = {item.hdr.ch[CH_IDX_W-1:0], state.half, state.row, state.col};
   always_comb begin
-    dil_wdata                           = '0;
-    dil_wdata[DIL_FADE_BIT]             = !item.present;
-    dil_wdata[DIL_I_LSB+:SOFT_W]        = item.soft_i;
-    dil_wdata[DIL_Q_LSB+:SOFT_W]        = item.soft_q;
+    dil_wdata                    = '0;
+    dil_wdata[DIL_FADE_BIT]      = !item.present;
+    dil_wdata[DIL_I_LSB+:SOFT_W] = item.soft_i;
+    dil_wdata[DIL_Q_LSB+:SOFT_W] = item.soft_q;
   end
 
   // MARKER SEQUENCE

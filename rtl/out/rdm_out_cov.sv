@@ -2,17 +2,17 @@
 module rdm_out_cov
   import rdm_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               m_axis_tvalid,
-    input logic               m_axis_tready,
-    input logic               m_axis_tlast,
-    input logic               start,        // TUSER start: the status word
-    input logic               fade,         // TUSER fade
-    input end_cause_e         status_cause,
-    input logic               status_dropped,
-    input logic               drop_open,    // an OPEN finds no room
-    input logic               drop_inside   // a burst loses its room part way
+    input logic       clk,
+    input logic       rst_n,
+    input logic       m_axis_tvalid,
+    input logic       m_axis_tready,
+    input logic       m_axis_tlast,
+    input logic       start,           // TUSER start: the status word
+    input logic       fade,            // TUSER fade
+    input end_cause_e status_cause,
+    input logic       status_dropped,
+    input logic       drop_open,       // an OPEN finds no room
+    input logic       drop_inside      // a burst loses its room part way
 );
 
   localparam int unsigned STALL_CYCLES = 64;  // TREADY low with a word waiting
@@ -52,15 +52,15 @@ module rdm_out_cov
 endmodule
 
 bind rdm_out rdm_out_cov u_cov (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tlast (m_axis_tlast),
-    .start        (m_axis_tuser[6]),
-    .fade         (m_axis_tuser[9]),
-    .status_cause (rdm_pkg::end_cause_e'(m_axis_tdata[23:22])),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tlast  (m_axis_tlast),
+    .start         (m_axis_tuser[6]),
+    .fade          (m_axis_tuser[9]),
+    .status_cause  (rdm_pkg::end_cause_e'(m_axis_tdata[23:22])),
     .status_dropped(m_axis_tdata[24]),
-    .drop_open    (do_drop && s1_item == rdm_pkg::OITEM_OPEN),
-    .drop_inside  (do_drop && s1_item != rdm_pkg::OITEM_OPEN)
+    .drop_open     (do_drop && s1_item == rdm_pkg::OITEM_OPEN),
+    .drop_inside   (do_drop && s1_item != rdm_pkg::OITEM_OPEN)
 );

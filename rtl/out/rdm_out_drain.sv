@@ -1,47 +1,47 @@
 // Drains queued bursts from the page pool onto the output stream.
 module rdm_out_drain #(
-  parameter int unsigned PAGES    = 512,
-  localparam int unsigned PAGE_W  = $clog2(PAGES),
-  localparam int unsigned OFFSET_W = $clog2(rdm_pkg::PAGE_WORDS),
-  localparam int unsigned POOL_AW = PAGE_W + OFFSET_W,
-  localparam int unsigned POOL_W  = $bits(rdm_pkg::pool_word_t),
-  localparam int unsigned BURST_W = rdm_pkg::CH_W + PAGE_W + 19
+    parameter  int unsigned PAGES    = 512,
+    localparam int unsigned PAGE_W   = $clog2(PAGES),
+    localparam int unsigned OFFSET_W = $clog2(rdm_pkg::PAGE_WORDS),
+    localparam int unsigned POOL_AW  = PAGE_W + OFFSET_W,
+    localparam int unsigned POOL_W   = $bits(rdm_pkg::pool_word_t),
+    localparam int unsigned BURST_W  = rdm_pkg::CH_W + PAGE_W + 19
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // burst queue head
-  input  logic                              burst_valid,
-  input  logic [BURST_W-1:0]                burst_data,
-  output logic                              burst_pop,
+    // burst queue head
+    input  logic               burst_valid,
+    input  logic [BURST_W-1:0] burst_data,
+    output logic               burst_pop,
 
-  // pool read slot, taken only when the input pipeline leaves the port free
-  input  logic                              pool_busy,
-  output logic                              pool_read,
-  output logic [POOL_AW-1:0]                pool_addr,
-  input  logic [POOL_W-1:0]                 pool_rdata,
+    // pool read slot, taken only when the input pipeline leaves the port free
+    input  logic               pool_busy,
+    output logic               pool_read,
+    output logic [POOL_AW-1:0] pool_addr,
+    input  logic [ POOL_W-1:0] pool_rdata,
 
-  // free list
-  output logic                              release_valid,
-  output logic [PAGE_W-1:0]                 release_page,
-  output logic [rdm_pkg::CH_W-1:0]          release_ch,
-  input  logic                              release_ready,
-  output logic                              next_req,
-  output logic [PAGE_W-1:0]                 next_page,
-  input  logic                              next_gnt,
-  input  logic                              next_rvalid,
-  input  logic [PAGE_W-1:0]                 next_rdata,
+    // free list
+    output logic                     release_valid,
+    output logic [       PAGE_W-1:0] release_page,
+    output logic [rdm_pkg::CH_W-1:0] release_ch,
+    input  logic                     release_ready,
+    output logic                     next_req,
+    output logic [       PAGE_W-1:0] next_page,
+    input  logic                     next_gnt,
+    input  logic                     next_rvalid,
+    input  logic [       PAGE_W-1:0] next_rdata,
 
-  // output stream
-  output logic                              m_axis_tvalid,
-  input  logic                              m_axis_tready,
-  output logic [31:0]                       m_axis_tdata,
-  output logic [rdm_pkg::TUSER_W-1:0]       m_axis_tuser,
-  output logic                              m_axis_tlast,
+    // output stream
+    output logic                        m_axis_tvalid,
+    input  logic                        m_axis_tready,
+    output logic [                31:0] m_axis_tdata,
+    output logic [rdm_pkg::TUSER_W-1:0] m_axis_tuser,
+    output logic                        m_axis_tlast,
 
-  output logic                              deliver_valid,
-  output logic [rdm_pkg::CH_W-1:0]          deliver_ch,
-  output logic                              overflow
+    output logic                     deliver_valid,
+    output logic [rdm_pkg::CH_W-1:0] deliver_ch,
+    output logic                     overflow
 );
 
   import rdm_pkg::*;
@@ -59,33 +59,33 @@ module rdm_out_drain #(
   assign burst = burst_t'(burst_data);
 
   localparam int unsigned WORD_IDX_W = 10;  // up to 513 words a burst
-  localparam int unsigned OUT_DEPTH  = 8;
-  localparam int unsigned OUT_CNT_W  = $clog2(OUT_DEPTH + 4);
-  localparam int unsigned OUT_LIMIT  = 8;   // queued plus in flight
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 4);
+  localparam int unsigned OUT_LIMIT = 8;  // queued plus in flight
 
   typedef struct packed {
-    logic             last;
-    tuser_t           user;
-    logic [31:0]      data;
+    logic        last;
+    tuser_t      user;
+    logic [31:0] data;
   } out_word_t;
 
   typedef struct packed {
-    logic             status;
-    out_word_t        word;
+    logic      status;
+    out_word_t word;
   } pending_t;
 
   // CURRENT BURST
-  logic                  active;
-  logic [CH_W-1:0]       cur_ch;
-  logic [15:0]           cur_bits;
-  end_cause_e            cur_cause;
-  logic                  cur_dropped;
-  logic [WORD_IDX_W-1:0] word_idx;
-  logic [WORD_IDX_W-1:0] word_last;
-  logic [PAGE_W-1:0]     page;
-  logic [PAGE_W-1:0]     page_next;
-  logic                  next_valid;
-  logic                  next_wait;
+  logic                        active;
+  logic       [      CH_W-1:0] cur_ch;
+  logic       [          15:0] cur_bits;
+  end_cause_e                  cur_cause;
+  logic                        cur_dropped;
+  logic       [WORD_IDX_W-1:0] word_idx;
+  logic       [WORD_IDX_W-1:0] word_last;
+  logic       [    PAGE_W-1:0] page;
+  logic       [    PAGE_W-1:0] page_next;
+  logic                        next_valid;
+  logic                        next_wait;
 
   logic                  start;
   logic [WORD_IDX_W-1:0] start_last;
@@ -95,21 +95,21 @@ module rdm_out_drain #(
   assign burst_pop  = start;
 
   // ISSUE
-  logic                  credit;
-  logic                  issue;
-  logic                  is_status;
-  logic                  is_last;
-  logic                  new_page;
-  logic                  frees_page;
-  logic                  more_pages;
-  logic [PAGE_W-1:0]     page_now;
-  logic [OFFSET_W-1:0]   offset;
-  logic [OUT_CNT_W-1:0]  out_count;
-  logic [1:0]            in_flight;
-  pending_t              pend1;
-  pending_t              pend2;
-  logic                  pend1_valid;
-  logic                  pend2_valid;
+  logic                     credit;
+  logic                     issue;
+  logic                     is_status;
+  logic                     is_last;
+  logic                     new_page;
+  logic                     frees_page;
+  logic                     more_pages;
+  logic     [   PAGE_W-1:0] page_now;
+  logic     [ OFFSET_W-1:0] offset;
+  logic     [OUT_CNT_W-1:0] out_count;
+  logic     [          1:0] in_flight;
+  pending_t                 pend1;
+  pending_t                 pend2;
+  logic                     pend1_valid;
+  logic                     pend2_valid;
 
   assign offset     = word_idx[OFFSET_W-1:0];
   assign is_status  = (word_idx == '0);
@@ -183,9 +183,9 @@ module rdm_out_drain #(
       cur_bits    <= burst.bits;
       cur_cause   <= burst.cause;
       cur_dropped <= burst.dropped;
-      word_idx  <= '0;
-      word_last <= start_last;
-      page      <= burst.first;
+      word_idx    <= '0;
+      word_last   <= start_last;
+      page        <= burst.first;
     end else if (issue) begin
       word_idx <= word_idx + 1'b1;
       page     <= page_now;
@@ -209,14 +209,14 @@ module rdm_out_drain #(
   end
 
   always_comb begin
-    issued                = '0;
-    issued.status         = is_status;
-    issued.word.last      = is_last;
-    issued.word.user.ch   = cur_ch;
-    issued.word.user.start = is_status;
-    issued.word.user.last = is_last;
+    issued                     = '0;
+    issued.status              = is_status;
+    issued.word.last           = is_last;
+    issued.word.user.ch        = cur_ch;
+    issued.word.user.start     = is_status;
+    issued.word.user.last      = is_last;
     issued.word.user.truncated = (cur_cause == END_TRUNCATED);
-    issued.word.data      = status_word;
+    issued.word.data           = status_word;
   end
 
   always_ff @(posedge clk) begin
@@ -254,18 +254,18 @@ module rdm_out_drain #(
   logic      out_overflow;
 
   rdm_out_fifo #(
-    .DEPTH(OUT_DEPTH),
-    .WIDTH($bits(out_word_t))
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(out_word_t))
   ) u_out_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (pend2_valid),
-    .push_data(arrived),
-    .pop      (m_axis_tready),
-    .out_valid(out_valid),
-    .out_data (out_word),
-    .count    (out_count),
-    .overflow (out_overflow)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (pend2_valid),
+      .push_data(arrived),
+      .pop      (m_axis_tready),
+      .out_valid(out_valid),
+      .out_data (out_word),
+      .count    (out_count),
+      .overflow (out_overflow)
   );
 
   assign m_axis_tvalid = out_valid;

@@ -1,54 +1,54 @@
 // Page free list and link RAM of the output pool.
 module rdm_out_free #(
-  parameter int unsigned PAGES       = 512,
-  parameter int unsigned CACHE_DEPTH = 52,
-  parameter int unsigned PAGE_CNT_W  = 10,
-  localparam int unsigned PAGE_W     = $clog2(PAGES)
+    parameter  int unsigned PAGES       = 512,
+    parameter  int unsigned CACHE_DEPTH = 52,
+    parameter  int unsigned PAGE_CNT_W  = 10,
+    localparam int unsigned PAGE_W      = $clog2(PAGES)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // allocation
-  output logic                  alloc_valid,
-  output logic [PAGE_W-1:0]     alloc_page,
-  input  logic                  alloc_take,
+    // allocation
+    output logic              alloc_valid,
+    output logic [PAGE_W-1:0] alloc_page,
+    input  logic              alloc_take,
 
-  // chain write from the input pipeline: link[chain_from] = chain_to
-  input  logic                  chain_valid,
-  input  logic [PAGE_W-1:0]     chain_from,
-  input  logic [PAGE_W-1:0]     chain_to,
+    // chain write from the input pipeline: link[chain_from] = chain_to
+    input logic              chain_valid,
+    input logic [PAGE_W-1:0] chain_from,
+    input logic [PAGE_W-1:0] chain_to,
 
-  // whole chain back to the free list on a drop
-  input  logic                  splice_valid,
-  input  logic [PAGE_W-1:0]     splice_first,
-  input  logic [PAGE_W-1:0]     splice_last,
-  input  logic [PAGE_CNT_W-1:0] splice_pages,
+    // whole chain back to the free list on a drop
+    input logic                  splice_valid,
+    input logic [    PAGE_W-1:0] splice_first,
+    input logic [    PAGE_W-1:0] splice_last,
+    input logic [PAGE_CNT_W-1:0] splice_pages,
 
-  // one drained page back to the free list
-  input  logic                  release_valid,
-  input  logic [PAGE_W-1:0]     release_page,
-  output logic                  release_ready,
+    // one drained page back to the free list
+    input  logic              release_valid,
+    input  logic [PAGE_W-1:0] release_page,
+    output logic              release_ready,
 
-  // next page of a queued burst
-  input  logic                  next_req,
-  input  logic [PAGE_W-1:0]     next_page,
-  output logic                  next_gnt,
-  output logic                  next_rvalid,
-  output logic [PAGE_W-1:0]     next_rdata,
+    // next page of a queued burst
+    input  logic              next_req,
+    input  logic [PAGE_W-1:0] next_page,
+    output logic              next_gnt,
+    output logic              next_rvalid,
+    output logic [PAGE_W-1:0] next_rdata,
 
-  output logic [PAGE_W:0]       free_pages,
-  output logic                  overflow
+    output logic [PAGE_W:0] free_pages,
+    output logic            overflow
 );
 
   localparam int unsigned CACHE_CNT_W = $clog2(CACHE_DEPTH + 4);
 
   // LINKED LIST STATE
-  logic [PAGE_W:0]   fresh;         // pages never handed out since reset
+  logic [  PAGE_W:0] fresh;  // pages never handed out since reset
   logic [PAGE_W-1:0] list_head;
   logic [PAGE_W-1:0] list_tail;
-  logic [PAGE_W:0]   list_count;
-  logic              chase;         // link[head] read issued last cycle, head not yet known
-  logic              head_arrive;   // link[head] on the registered read data
+  logic [  PAGE_W:0] list_count;
+  logic              chase;  // link[head] read issued last cycle, head not yet known
+  logic              head_arrive;  // link[head] on the registered read data
   logic [PAGE_W-1:0] head;
 
   logic              link_wr_en;
@@ -60,7 +60,7 @@ module rdm_out_free #(
 
   // CACHE REFILL
   logic                   cache_push;
-  logic [PAGE_W-1:0]      cache_data;
+  logic [     PAGE_W-1:0] cache_data;
   logic [CACHE_CNT_W-1:0] cache_count;
   logic                   cache_overflow;
   logic                   from_fresh;
@@ -73,26 +73,26 @@ module rdm_out_free #(
   assign cache_data = from_fresh ? fresh[PAGE_W-1:0] : head;
 
   rdm_out_fifo #(
-    .DEPTH(CACHE_DEPTH),
-    .WIDTH(PAGE_W)
+      .DEPTH(CACHE_DEPTH),
+      .WIDTH(PAGE_W)
   ) u_cache (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (cache_push),
-    .push_data(cache_data),
-    .pop      (alloc_take),
-    .out_valid(alloc_valid),
-    .out_data (alloc_page),
-    .count    (cache_count),
-    .overflow (cache_overflow)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cache_push),
+      .push_data(cache_data),
+      .pop      (alloc_take),
+      .out_valid(alloc_valid),
+      .out_data (alloc_page),
+      .count    (cache_count),
+      .overflow (cache_overflow)
   );
 
   // APPEND
   logic              append;
   logic [PAGE_W-1:0] append_first;
   logic [PAGE_W-1:0] append_last;
-  logic [31:0]       append_pages;
-  logic [PAGE_W:0]   count_after_pop;
+  logic [      31:0] append_pages;
+  logic [  PAGE_W:0] count_after_pop;
   logic              chase_start;
 
   assign release_ready   = !splice_valid && !chain_valid;
@@ -168,17 +168,17 @@ module rdm_out_free #(
   assign next_rdata  = link_rd_data;
 
   rdm_ram_2p #(
-    .DEPTH  (PAGES),
-    .WIDTH  (PAGE_W),
-    .OUT_REG(1'b1)
+      .DEPTH  (PAGES),
+      .WIDTH  (PAGE_W),
+      .OUT_REG(1'b1)
   ) u_link (
-    .clk    (clk),
-    .wr_en  (link_wr_en),
-    .wr_addr(link_wr_addr),
-    .wr_data(link_wr_data),
-    .rd_en  (link_rd_en),
-    .rd_addr(link_rd_addr),
-    .rd_data(link_rd_data)
+      .clk    (clk),
+      .wr_en  (link_wr_en),
+      .wr_addr(link_wr_addr),
+      .wr_data(link_wr_data),
+      .rd_en  (link_rd_en),
+      .rd_addr(link_rd_addr),
+      .rd_data(link_rd_data)
   );
 
   assign free_pages = ((PAGE_W + 1)'(PAGES) - fresh) + list_count + (PAGE_W + 1)'(cache_count);

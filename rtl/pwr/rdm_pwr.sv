@@ -2,19 +2,19 @@
 module rdm_pwr
   import rdm_pkg::*;
 #(
-  parameter int unsigned NUM_CH = 48
+    parameter int unsigned NUM_CH = 48
 ) (
-  input  logic            clk,
-  input  logic            rst_n,
-  rdm_chan_pwr_if.sink    in,
-  rdm_pwr_tim_if.source   out,
-  rdm_shadow_rd_if.client shadow,
-  rdm_overflow_if.pwr     overflow
+    input logic                   clk,
+    input logic                   rst_n,
+          rdm_chan_pwr_if.sink    in,
+          rdm_pwr_tim_if.source   out,
+          rdm_shadow_rd_if.client shadow,
+          rdm_overflow_if.pwr     overflow
 );
 
   localparam int unsigned CTX_ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam int unsigned STATE_W    = PWR_W + 1;
-  localparam int unsigned THR_W      = 2 * PWR_W;
+  localparam int unsigned STATE_W = PWR_W + 1;
+  localparam int unsigned THR_W = 2 * PWR_W;
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
 
@@ -36,66 +36,66 @@ module rdm_pwr
   } marker_state_e;
 
   // PIPELINE REGISTERS
-  logic                     s1_valid;
-  logic                     s2_valid;
-  logic                     s3_valid;
-  logic                     s4_valid;
-  item_hdr_t                s1_hdr;
-  item_hdr_t                s2_hdr;
-  item_hdr_t                s3_hdr;
-  item_hdr_t                s4_hdr;
-  logic signed [SAMP_W-1:0] s1_i;
-  logic signed [SAMP_W-1:0] s1_q;
-  logic signed [SAMP_W-1:0] s2_i;
-  logic signed [SAMP_W-1:0] s2_q;
-  logic signed [SAMP_W-1:0] s3_i;
-  logic signed [SAMP_W-1:0] s3_q;
-  logic signed [SAMP_W-1:0] s4_i;
-  logic signed [SAMP_W-1:0] s4_q;
-  logic signed [2*SAMP_W-1:0] s1_ii;          // I squared
-  logic signed [2*SAMP_W-1:0] s1_qq;          // Q squared
-  logic [PWR_W-1:0]         s2_energy;
-  logic [PWR_W-1:0]         s3_power;
-  logic                     s3_present_old;
-  logic [PWR_W-1:0]         s3_det_thr;
-  logic [PWR_W-1:0]         s3_fade_thr;
-  logic [PWR_W-1:0]         s4_power;
-  logic                     s4_present;
-  logic [LEVEL_W-1:0]       s4_level;
+  logic                       s1_valid;
+  logic                       s2_valid;
+  logic                       s3_valid;
+  logic                       s4_valid;
+  item_hdr_t                  s1_hdr;
+  item_hdr_t                  s2_hdr;
+  item_hdr_t                  s3_hdr;
+  item_hdr_t                  s4_hdr;
+  logic signed [  SAMP_W-1:0] s1_i;
+  logic signed [  SAMP_W-1:0] s1_q;
+  logic signed [  SAMP_W-1:0] s2_i;
+  logic signed [  SAMP_W-1:0] s2_q;
+  logic signed [  SAMP_W-1:0] s3_i;
+  logic signed [  SAMP_W-1:0] s3_q;
+  logic signed [  SAMP_W-1:0] s4_i;
+  logic signed [  SAMP_W-1:0] s4_q;
+  logic signed [2*SAMP_W-1:0] s1_ii;  // I squared
+  logic signed [2*SAMP_W-1:0] s1_qq;  // Q squared
+  logic        [   PWR_W-1:0] s2_energy;
+  logic        [   PWR_W-1:0] s3_power;
+  logic                       s3_present_old;
+  logic        [   PWR_W-1:0] s3_det_thr;
+  logic        [   PWR_W-1:0] s3_fade_thr;
+  logic        [   PWR_W-1:0] s4_power;
+  logic                       s4_present;
+  logic        [ LEVEL_W-1:0] s4_level;
 
   // CONTEXT STORES
-  logic                     state_wr_en;
-  logic [CTX_ADDR_W-1:0]    state_wr_addr;
-  logic [STATE_W-1:0]       state_wr_data;
-  logic [STATE_W-1:0]       state_rd_data;
-  logic                     thr_wr_en;
-  logic [THR_W-1:0]         thr_wr_data;
-  logic [THR_W-1:0]         thr_rd_data;
-  logic                     ctx_rd_en;
+  logic                  state_wr_en;
+  logic [CTX_ADDR_W-1:0] state_wr_addr;
+  logic [   STATE_W-1:0] state_wr_data;
+  logic [   STATE_W-1:0] state_rd_data;
+  logic                  thr_wr_en;
+  logic [     THR_W-1:0] thr_wr_data;
+  logic [     THR_W-1:0] thr_rd_data;
+  logic                  ctx_rd_en;
 
   // OUTPUT QUEUE
-  out_item_t                fifo_mem [FIFO_DEPTH];
-  logic [$clog2(FIFO_DEPTH)-1:0] fifo_rd_ptr;
-  logic [$clog2(FIFO_DEPTH)-1:0] fifo_wr_ptr;
-  logic [FIFO_CNT_W-1:0]    fifo_count;
-  logic                     fifo_push;
-  logic                     fifo_pop;
-  out_item_t                fifo_in;
-  logic [FIFO_CNT_W-1:0]    in_flight;
+  out_item_t                          fifo_mem    [FIFO_DEPTH];
+  logic      [$clog2(FIFO_DEPTH)-1:0] fifo_rd_ptr;
+  logic      [$clog2(FIFO_DEPTH)-1:0] fifo_wr_ptr;
+  logic      [        FIFO_CNT_W-1:0] fifo_count;
+  logic                               fifo_push;
+  logic                               fifo_pop;
+  out_item_t                          fifo_in;
+  logic      [        FIFO_CNT_W-1:0] in_flight;
 
   // MARKER SEQUENCER
-  marker_state_e            marker_state;
-  logic [1:0]               marker_rsp_count;
-  logic [PWR_W-1:0]         marker_det_thr;
-  logic [PWR_W-1:0]         marker_fade_thr;
-  logic                     marker_push;
+  marker_state_e             marker_state;
+  logic          [      1:0] marker_rsp_count;
+  logic          [PWR_W-1:0] marker_det_thr;
+  logic          [PWR_W-1:0] marker_fade_thr;
+  logic                      marker_push;
 
-  logic                     out_of_reset;
-  logic                     head_is_marker;
-  logic                     hazard;
-  logic                     room;
-  logic                     take_data;
-  logic                     take_marker;
+  logic out_of_reset;
+  logic head_is_marker;
+  logic hazard;
+  logic room;
+  logic take_data;
+  logic take_marker;
 
   // INPUT ACCEPTANCE
   // No transfer is taken while the unit is in reset.
@@ -113,13 +113,13 @@ module rdm_pwr
 
   assign in_flight = FIFO_CNT_W'(s1_valid) + FIFO_CNT_W'(s2_valid) +
                      FIFO_CNT_W'(s3_valid) + FIFO_CNT_W'(s4_valid);
-  assign room      = (fifo_count + in_flight) < FIFO_CNT_W'(FIFO_DEPTH);
+  assign room = (fifo_count + in_flight) < FIFO_CNT_W'(FIFO_DEPTH);
 
   assign take_data   = out_of_reset && in.valid && !head_is_marker && !hazard && room &&
                        (marker_state == MK_IDLE);
   assign take_marker = (marker_state == MK_WRITE);
-  assign in.ready    = take_data || take_marker;
-  assign ctx_rd_en   = take_data;
+  assign in.ready = take_data || take_marker;
+  assign ctx_rd_en = take_data;
 
   // STAGE 1: squares and context read
   always_ff @(posedge clk) begin
@@ -242,31 +242,31 @@ module rdm_pwr
   assign thr_wr_data = {marker_det_thr, marker_fade_thr};
 
   rdm_ram_2p #(
-    .DEPTH  (NUM_CH),
-    .WIDTH  (STATE_W),
-    .OUT_REG(1'b1)
+      .DEPTH  (NUM_CH),
+      .WIDTH  (STATE_W),
+      .OUT_REG(1'b1)
   ) u_state_ram (
-    .clk    (clk),
-    .wr_en  (state_wr_en),
-    .wr_addr(state_wr_addr),
-    .wr_data(state_wr_data),
-    .rd_en  (ctx_rd_en),
-    .rd_addr(CTX_ADDR_W'(in.hdr.ch)),
-    .rd_data(state_rd_data)
+      .clk    (clk),
+      .wr_en  (state_wr_en),
+      .wr_addr(state_wr_addr),
+      .wr_data(state_wr_data),
+      .rd_en  (ctx_rd_en),
+      .rd_addr(CTX_ADDR_W'(in.hdr.ch)),
+      .rd_data(state_rd_data)
   );
 
   rdm_ram_2p #(
-    .DEPTH  (NUM_CH),
-    .WIDTH  (THR_W),
-    .OUT_REG(1'b1)
+      .DEPTH  (NUM_CH),
+      .WIDTH  (THR_W),
+      .OUT_REG(1'b1)
   ) u_thr_ram (
-    .clk    (clk),
-    .wr_en  (thr_wr_en),
-    .wr_addr(CTX_ADDR_W'(in.hdr.ch)),
-    .wr_data(thr_wr_data),
-    .rd_en  (ctx_rd_en),
-    .rd_addr(CTX_ADDR_W'(in.hdr.ch)),
-    .rd_data(thr_rd_data)
+      .clk    (clk),
+      .wr_en  (thr_wr_en),
+      .wr_addr(CTX_ADDR_W'(in.hdr.ch)),
+      .wr_data(thr_wr_data),
+      .rd_en  (ctx_rd_en),
+      .rd_addr(CTX_ADDR_W'(in.hdr.ch)),
+      .rd_data(thr_rd_data)
   );
 
   // MARKER SEQUENCER

@@ -5,13 +5,13 @@ module rdm_tim
 #(
     parameter int unsigned NUM_CH = 48
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-           rdm_pwr_tim_if.sink     in,
-           rdm_tim_ddet_if.source  out,
-           rdm_burst_fb_if.timing  fb,
-           rdm_shadow_rd_if.client shadow,
-           rdm_overflow_if.tim     overflow
+    input logic                   clk,
+    input logic                   rst_n,
+          rdm_pwr_tim_if.sink     in,
+          rdm_tim_ddet_if.source  out,
+          rdm_burst_fb_if.timing  fb,
+          rdm_shadow_rd_if.client shadow,
+          rdm_overflow_if.tim     overflow
 );
 
   localparam int unsigned ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -21,15 +21,15 @@ module rdm_tim
   localparam int unsigned PROD_SQ_W = 2 * SAMP_W - 1;
 
   // PIPELINE CONTROL
-  logic                 advance;
-  logic                 accept;
-  logic                 hazard;
-  logic                 fb_wait;
-  logic                 out_block;
-  logic                 marker_busy;
-  logic      [STAGES:1] stage_valid;
-  logic      [CH_W-1:0] stage_ch     [STAGES+1];
-  logic      [STAGES:1] stage_marker;
+  logic            advance;
+  logic            accept;
+  logic            hazard;
+  logic            fb_wait;
+  logic            out_block;
+  logic            marker_busy;
+  logic [STAGES:1] stage_valid;
+  logic [CH_W-1:0] stage_ch     [STAGES+1];
+  logic [STAGES:1] stage_marker;
 
   tim_item_t            s1_item;
   tim_item_t            s2_item;
@@ -44,15 +44,15 @@ module rdm_tim
   logic                 s7_present;
   logic                 s8_present;
 
-  assign stage_ch[0]     = in.hdr.ch;
-  assign stage_ch[1]     = s1_item.hdr.ch;
-  assign stage_ch[2]     = s2_item.hdr.ch;
-  assign stage_ch[3]     = s3_item.hdr.ch;
-  assign stage_ch[4]     = s4_item.hdr.ch;
-  assign stage_ch[5]     = s5_item.hdr.ch;
-  assign stage_ch[6]     = s6_item.hdr.ch;
-  assign stage_ch[7]     = s7_ch;
-  assign stage_ch[8]     = s8_ch;
+  assign stage_ch[0] = in.hdr.ch;
+  assign stage_ch[1] = s1_item.hdr.ch;
+  assign stage_ch[2] = s2_item.hdr.ch;
+  assign stage_ch[3] = s3_item.hdr.ch;
+  assign stage_ch[4] = s4_item.hdr.ch;
+  assign stage_ch[5] = s5_item.hdr.ch;
+  assign stage_ch[6] = s6_item.hdr.ch;
+  assign stage_ch[7] = s7_ch;
+  assign stage_ch[8] = s8_ch;
 
   assign stage_marker[1] = s1_item.hdr.kind == KIND_APPLY;
   assign stage_marker[2] = s2_item.hdr.kind == KIND_APPLY;
@@ -249,9 +249,9 @@ module rdm_tim
   logic [ SYMCNT_W-1:0] fb_lead;
   logic                 fb_ready;
 
-  logic                 fb_epoch      [NUM_CH];
-  logic [ SYMCNT_W-1:0] fb_consumed   [NUM_CH];
-  logic [HISTORY_W-1:0] fb_history    [NUM_CH];
+  logic                 fb_epoch   [NUM_CH];
+  logic [ SYMCNT_W-1:0] fb_consumed[NUM_CH];
+  logic [HISTORY_W-1:0] fb_history [NUM_CH];
 
   // Only this build's channels are taken from the interface, whatever size it was given.
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_fb
@@ -507,14 +507,14 @@ module rdm_tim
       .overflow  (queue_overflow)
   );
 
-  assign out.hdr     = queue_head.hdr;
-  assign out.xm_i    = queue_head.xm_i;
-  assign out.xm_q    = queue_head.xm_q;
-  assign out.xp_i    = queue_head.xp_i;
-  assign out.xp_q    = queue_head.xp_q;
-  assign out.present = queue_head.present;
-  assign out.level   = queue_head.level;
-  assign out.track   = queue_head.track;
+  assign out.hdr           = queue_head.hdr;
+  assign out.xm_i          = queue_head.xm_i;
+  assign out.xm_q          = queue_head.xm_q;
+  assign out.xp_i          = queue_head.xp_i;
+  assign out.xp_q          = queue_head.xp_q;
+  assign out.present       = queue_head.present;
+  assign out.level         = queue_head.level;
+  assign out.track         = queue_head.track;
   assign overflow.tim_flag = queue_overflow;
 
   // S8: LOOP UPDATE AND WRITE BACK

@@ -4,7 +4,7 @@ module rdm_tim_cov
 (
     input logic                clk,
     input logic                rst_n,
-    input logic                update,     // a symbol updates the loop context
+    input logic                update,       // a symbol updates the loop context
     input logic [ NSIZE_W-1:0] n_size,
     input logic [ NSIZE_W-1:0] n_size_next,
     input logic [ NSIZE_W-1:0] n_max,

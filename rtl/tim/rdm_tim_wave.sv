@@ -107,9 +107,9 @@ module rdm_tim_wave
   logic signed [DIFF_W-1:0] sum_pwr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sum_re    = base_re_q + DIFF_W'(step_re_q);
-  assign sum_im    = base_im_q + DIFF_W'(step_im_q);
-  assign sum_pwr   = base_pwr_q + DIFF_W'(step_pwr_q);
+  assign sum_re  = base_re_q + DIFF_W'(step_re_q);
+  assign sum_im  = base_im_q + DIFF_W'(step_im_q);
+  assign sum_pwr = base_pwr_q + DIFF_W'(step_pwr_q);
 
   assign w_re_next = sum_re[WAVE_W-1:0];
   assign w_im_next = sum_im[WAVE_W-1:0];

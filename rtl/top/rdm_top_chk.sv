@@ -1,40 +1,40 @@
 // Assertions bound to the top level: reset quiet, stream stability and burst framing.
 module rdm_top_chk #(
-  parameter int unsigned NUM_CH = 48
+    parameter int unsigned NUM_CH = 48
 ) (
-  input logic                        clk,
-  input logic                        rst_n,
-  input logic                        m_axis_tvalid,
-  input logic                        m_axis_tready,
-  input logic [31:0]                 m_axis_tdata,
-  input logic [rdm_pkg::TUSER_W-1:0] m_axis_tuser,
-  input logic                        m_axis_tlast,
-  input logic                        psel,
-  input logic                        penable,
-  input logic                        pwrite,
-  input logic [15:2]                 paddr,
-  input logic [31:0]                 pwdata,
-  input logic                        pready,
-  input logic                        pslverr,
-  input logic                        irq,
-  input logic                        job_valid,
-  input logic                        job_ready,
-  input logic [rdm_pkg::CH_W-1:0]    job_ch,
-  input rdm_pkg::kind_e              job_kind,
-  input rdm_pkg::job_e               job,
-  input logic                        item_valid,
-  input logic                        item_ready,
-  input logic [rdm_pkg::CH_W-1:0]    item_ch,
-  input rdm_pkg::kind_e              item_kind,
-  input rdm_pkg::oitem_e             item
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   m_axis_tvalid,
+    input logic                                   m_axis_tready,
+    input logic            [                31:0] m_axis_tdata,
+    input logic            [rdm_pkg::TUSER_W-1:0] m_axis_tuser,
+    input logic                                   m_axis_tlast,
+    input logic                                   psel,
+    input logic                                   penable,
+    input logic                                   pwrite,
+    input logic            [                15:2] paddr,
+    input logic            [                31:0] pwdata,
+    input logic                                   pready,
+    input logic                                   pslverr,
+    input logic                                   irq,
+    input logic                                   job_valid,
+    input logic                                   job_ready,
+    input logic            [   rdm_pkg::CH_W-1:0] job_ch,
+    input rdm_pkg::kind_e                         job_kind,
+    input rdm_pkg::job_e                          job,
+    input logic                                   item_valid,
+    input logic                                   item_ready,
+    input logic            [   rdm_pkg::CH_W-1:0] item_ch,
+    input rdm_pkg::kind_e                         item_kind,
+    input rdm_pkg::oitem_e                        item
 );
 
   import rdm_pkg::*;
 
   localparam int unsigned APB_WAIT_MAX = 256;
   localparam logic [15:0] COMMAND_ADDR = 16'h0014;
-  localparam int unsigned COMMIT_BIT   = 8;
-  localparam int unsigned WAIT_W       = $clog2(APB_WAIT_MAX + 2);
+  localparam int unsigned COMMIT_BIT = 8;
+  localparam int unsigned WAIT_W = $clog2(APB_WAIT_MAX + 2);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -93,12 +93,12 @@ module rdm_top_chk #(
   // MARKERS OWED TO ACCEPTED COMMANDS
   // A flush that replaces a waiting commit owes no second marker, so the flag only sets.
   logic              command_taken;
-  logic [CH_W-1:0]   command_ch;
+  logic [  CH_W-1:0] command_ch;
   logic [NUM_CH-1:0] marker_owed;
 
   assign command_taken = psel && penable && pready && pwrite && !pslverr
                          && paddr[15:2] == COMMAND_ADDR[15:2];
-  assign command_ch    = pwdata[CH_W-1:0];
+  assign command_ch = pwdata[CH_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,8 +124,13 @@ module rdm_top_chk #(
   // AXI4-STREAM
   a_hold :
   assert property (disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=>
-                   m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tuser)
-                   && $stable(m_axis_tlast));
+                   m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ));
 
   a_end_is_last :
   assert property (disable iff (!rst_n) m_axis_tvalid |-> user.last == m_axis_tlast);

@@ -2,97 +2,97 @@
 module rdm_ctrl_wrap
   import rdm_pkg::*;
 #(
-  parameter int unsigned NUM_CH      = 48,
-  parameter int unsigned RATE_BUDGET = 96,
-  parameter int unsigned POOL_WORDS  = 8192,
-  localparam int unsigned PAGE_CNT_W = 10
+    parameter  int unsigned NUM_CH      = 48,
+    parameter  int unsigned RATE_BUDGET = 96,
+    parameter  int unsigned POOL_WORDS  = 8192,
+    localparam int unsigned PAGE_CNT_W  = 10
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB
-  input  logic                              psel,
-  input  logic                              penable,
-  input  logic                              pwrite,
-  input  logic [15:0]                       paddr,
-  input  logic [31:0]                       pwdata,
-  input  logic [3:0]                        pstrb,
-  input  logic [2:0]                        pprot,
-  output logic [31:0]                       prdata,
-  output logic                              pready,
-  output logic                              pslverr,
-  output logic                              irq,
+    // APB
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [15:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+    output logic        irq,
 
-  // SCHEDULE TO CHANNELIZER
-  input  logic                              sched_sample_valid,
-  input  logic                              sched_overrun,
-  input  logic                              sched_inject_valid,
-  input  logic [CH_W-1:0]                   sched_inject_ch,
-  output logic [COUNT_W-1:0]                sched_sample_count,
-  output logic [NUM_CH-1:0]                 sched_active_en,
-  output logic [NUM_CH-1:0]                 sched_inject_due,
-  output logic [NUM_CH-1:0]                 sched_inject_flush,
-  output logic [NUM_CH-1:0]                 sched_pend_en,
-  output logic [NUM_CH-1:0][1:0]            sched_pend_rate,
-  output logic [NUM_CH-1:0][BANK_W-1:0]     sched_pend_bank,
-  output logic [NUM_CH-1:0][31:0]           sched_pend_freq,
+    // SCHEDULE TO CHANNELIZER
+    input  logic                           sched_sample_valid,
+    input  logic                           sched_overrun,
+    input  logic                           sched_inject_valid,
+    input  logic [   CH_W-1:0]             sched_inject_ch,
+    output logic [COUNT_W-1:0]             sched_sample_count,
+    output logic [ NUM_CH-1:0]             sched_active_en,
+    output logic [ NUM_CH-1:0]             sched_inject_due,
+    output logic [ NUM_CH-1:0]             sched_inject_flush,
+    output logic [ NUM_CH-1:0]             sched_pend_en,
+    output logic [ NUM_CH-1:0][       1:0] sched_pend_rate,
+    output logic [ NUM_CH-1:0][BANK_W-1:0] sched_pend_bank,
+    output logic [ NUM_CH-1:0][      31:0] sched_pend_freq,
 
-  // COEFFICIENT ACCESS
-  output logic                              coef_req,
-  output logic                              coef_write,
-  output logic [BANK_W-1:0]                 coef_bank,
-  output logic [5:0]                        coef_tap,
-  output logic signed [COEF_W-1:0]          coef_wdata,
-  input  logic                              coef_ack,
-  input  logic signed [COEF_W-1:0]          coef_rdata,
+    // COEFFICIENT ACCESS
+    output logic                     coef_req,
+    output logic                     coef_write,
+    output logic        [BANK_W-1:0] coef_bank,
+    output logic        [       5:0] coef_tap,
+    output logic signed [COEF_W-1:0] coef_wdata,
+    input  logic                     coef_ack,
+    input  logic signed [COEF_W-1:0] coef_rdata,
 
-  // PARK HANDSHAKE
-  output logic [NUM_CH-1:0]                 park_req,
-  output logic [NUM_CH-1:0][STAMP_W-1:0]    park_commit_stamp,
-  input  logic                              park_report_valid,
-  input  logic [CH_W-1:0]                   park_report_ch,
-  input  logic [STAMP_W-1:0]                park_report_stamp,
+    // PARK HANDSHAKE
+    output logic [ NUM_CH-1:0]              park_req,
+    output logic [ NUM_CH-1:0][STAMP_W-1:0] park_commit_stamp,
+    input  logic                            park_report_valid,
+    input  logic [   CH_W-1:0]              park_report_ch,
+    input  logic [STAMP_W-1:0]              park_report_stamp,
 
-  // OUTPUT LINK
-  output logic [NUM_CH-1:0][PAGE_CNT_W-1:0] outc_quota,
-  input  logic [NUM_CH-1:0][PAGE_CNT_W-1:0] outc_held,
-  input  logic                              outc_retire_valid,
-  input  logic [CH_W-1:0]                   outc_retire_ch,
-  input  logic                              outc_drop_valid,
-  input  logic [CH_W-1:0]                   outc_drop_ch,
-  input  logic                              outc_deliver_valid,
-  input  logic [CH_W-1:0]                   outc_deliver_ch,
-  input  logic                              outc_close_valid,
-  input  logic [CH_W-1:0]                   outc_close_ch,
-  input  end_cause_e                        outc_close_cause,
+    // OUTPUT LINK
+    output logic       [NUM_CH-1:0][PAGE_CNT_W-1:0] outc_quota,
+    input  logic       [NUM_CH-1:0][PAGE_CNT_W-1:0] outc_held,
+    input  logic                                    outc_retire_valid,
+    input  logic       [  CH_W-1:0]                 outc_retire_ch,
+    input  logic                                    outc_drop_valid,
+    input  logic       [  CH_W-1:0]                 outc_drop_ch,
+    input  logic                                    outc_deliver_valid,
+    input  logic       [  CH_W-1:0]                 outc_deliver_ch,
+    input  logic                                    outc_close_valid,
+    input  logic       [  CH_W-1:0]                 outc_close_ch,
+    input  end_cause_e                              outc_close_cause,
 
-  // FADE EVENTS
-  input  logic                              evt_fade_onset,
-  input  logic [CH_W-1:0]                   evt_fade_ch,
+    // FADE EVENTS
+    input logic            evt_fade_onset,
+    input logic [CH_W-1:0] evt_fade_ch,
 
-  // SHADOW READS
-  input  logic [2:0]                        shadow_req,       // pwr, tim, frm
-  input  logic [2:0][CH_W-1:0]              shadow_ch,
-  input  logic [2:0][3:0]                   shadow_word,
-  output logic [2:0]                        shadow_gnt,
-  output logic [2:0]                        shadow_rvalid,
-  output logic [2:0][31:0]                  shadow_rdata,
+    // SHADOW READS
+    input  logic [2:0]           shadow_req,     // pwr, tim, frm
+    input  logic [2:0][CH_W-1:0] shadow_ch,
+    input  logic [2:0][     3:0] shadow_word,
+    output logic [2:0]           shadow_gnt,
+    output logic [2:0]           shadow_rvalid,
+    output logic [2:0][    31:0] shadow_rdata,
 
-  input  logic [6:0]                        unit_overflow     // chan, pwr, tim, ddet, frm, dec, out
+    input logic [6:0] unit_overflow  // chan, pwr, tim, ddet, frm, dec, out
 );
 
   rdm_sched_if #(.NUM_CH(NUM_CH)) sched_link ();
-  rdm_coef_if                     coef_link ();
-  rdm_park_if #(.NUM_CH(NUM_CH))  park_link ();
+  rdm_coef_if coef_link ();
+  rdm_park_if #(.NUM_CH(NUM_CH)) park_link ();
   rdm_out_ctl_if #(
-    .NUM_CH    (NUM_CH),
-    .PAGE_CNT_W(PAGE_CNT_W)
+      .NUM_CH    (NUM_CH),
+      .PAGE_CNT_W(PAGE_CNT_W)
   ) outc_link ();
-  rdm_frm_evt_if                  evt_link ();
-  rdm_shadow_rd_if                shadow_pwr ();
-  rdm_shadow_rd_if                shadow_tim ();
-  rdm_shadow_rd_if                shadow_frm ();
-  rdm_overflow_if                 overflow_link ();
+  rdm_frm_evt_if evt_link ();
+  rdm_shadow_rd_if shadow_pwr ();
+  rdm_shadow_rd_if shadow_tim ();
+  rdm_shadow_rd_if shadow_frm ();
+  rdm_overflow_if overflow_link ();
 
   // SCHEDULE
   assign sched_link.sample_valid = sched_sample_valid;
@@ -159,32 +159,32 @@ module rdm_ctrl_wrap
   assign shadow_rdata    = {shadow_frm.rdata, shadow_tim.rdata, shadow_pwr.rdata};
 
   rdm_ctrl #(
-    .NUM_CH     (NUM_CH),
-    .RATE_BUDGET(RATE_BUDGET),
-    .POOL_WORDS (POOL_WORDS)
+      .NUM_CH     (NUM_CH),
+      .RATE_BUDGET(RATE_BUDGET),
+      .POOL_WORDS (POOL_WORDS)
   ) u_ctrl (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .paddr        (paddr),
-    .pwdata       (pwdata),
-    .pstrb        (pstrb),
-    .pprot        (pprot),
-    .prdata       (prdata),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .irq          (irq),
-    .sched        (sched_link.ctrl),
-    .coef         (coef_link.host),
-    .park         (park_link.ctrl),
-    .outc         (outc_link.ctrl),
-    .evt          (evt_link.ctrl),
-    .shadow_pwr   (shadow_pwr.server),
-    .shadow_tim   (shadow_tim.server),
-    .shadow_frm   (shadow_frm.server),
-    .overflow     (overflow_link.ctrl)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .paddr     (paddr),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .sched     (sched_link.ctrl),
+      .coef      (coef_link.host),
+      .park      (park_link.ctrl),
+      .outc      (outc_link.ctrl),
+      .evt       (evt_link.ctrl),
+      .shadow_pwr(shadow_pwr.server),
+      .shadow_tim(shadow_tim.server),
+      .shadow_frm(shadow_frm.server),
+      .overflow  (overflow_link.ctrl)
   );
 
 endmodule

@@ -2,32 +2,32 @@
 module rdm_ddet_wrap
   import rdm_pkg::*;
 #(
-  parameter int unsigned NUM_CH = 48
+    parameter int unsigned NUM_CH = 48
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // FROM TIMING RECOVERY
-  input  logic                     in_valid,
-  output logic                     in_ready,
-  input  item_hdr_t                in_hdr,
-  input  logic signed [ISI_W-1:0]  in_xm_i,
-  input  logic signed [ISI_W-1:0]  in_xm_q,
-  input  logic signed [ISI_W-1:0]  in_xp_i,
-  input  logic signed [ISI_W-1:0]  in_xp_q,
-  input  logic                     in_present,
-  input  logic [LEVEL_W-1:0]       in_level,
-  input  logic                     in_track,
+    // FROM TIMING RECOVERY
+    input  logic                      in_valid,
+    output logic                      in_ready,
+    input  item_hdr_t                 in_hdr,
+    input  logic signed [  ISI_W-1:0] in_xm_i,
+    input  logic signed [  ISI_W-1:0] in_xm_q,
+    input  logic signed [  ISI_W-1:0] in_xp_i,
+    input  logic signed [  ISI_W-1:0] in_xp_q,
+    input  logic                      in_present,
+    input  logic        [LEVEL_W-1:0] in_level,
+    input  logic                      in_track,
 
-  // TO FRAMER
-  output logic                     out_valid,
-  input  logic                     out_ready,
-  output item_hdr_t                out_hdr,
-  output logic signed [SOFT_W-1:0] out_soft_i,
-  output logic signed [SOFT_W-1:0] out_soft_q,
-  output logic                     out_present,
+    // TO FRAMER
+    output logic                     out_valid,
+    input  logic                     out_ready,
+    output item_hdr_t                out_hdr,
+    output logic signed [SOFT_W-1:0] out_soft_i,
+    output logic signed [SOFT_W-1:0] out_soft_q,
+    output logic                     out_present,
 
-  output logic                     overflow
+    output logic overflow
 );
 
   rdm_tim_ddet_if in_link ();
@@ -53,13 +53,13 @@ module rdm_ddet_wrap
   assign out_link.ready = out_ready;
 
   rdm_ddet #(
-    .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH)
   ) u_ddet (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .in      (in_link.sink),
-    .out     (out_link.source),
-    .overflow(overflow_link.ddet)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (in_link.sink),
+      .out     (out_link.source),
+      .overflow(overflow_link.ddet)
   );
 
   assign overflow = overflow_link.ddet_flag;

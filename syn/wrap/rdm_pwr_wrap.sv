@@ -2,42 +2,42 @@
 module rdm_pwr_wrap
   import rdm_pkg::*;
 #(
-  parameter int unsigned NUM_CH = 48
+    parameter int unsigned NUM_CH = 48
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // FROM CHANNELIZER
-  input  logic                     in_valid,
-  output logic                     in_ready,
-  input  item_hdr_t                in_hdr,
-  input  logic signed [SAMP_W-1:0] in_i,
-  input  logic signed [SAMP_W-1:0] in_q,
+    // FROM CHANNELIZER
+    input  logic                     in_valid,
+    output logic                     in_ready,
+    input  item_hdr_t                in_hdr,
+    input  logic signed [SAMP_W-1:0] in_i,
+    input  logic signed [SAMP_W-1:0] in_q,
 
-  // TO TIMING RECOVERY
-  output logic                     out_valid,
-  input  logic                     out_ready,
-  output item_hdr_t                out_hdr,
-  output logic signed [SAMP_W-1:0] out_i,
-  output logic signed [SAMP_W-1:0] out_q,
-  output logic                     out_present,
-  output logic [LEVEL_W-1:0]       out_level,
+    // TO TIMING RECOVERY
+    output logic                      out_valid,
+    input  logic                      out_ready,
+    output item_hdr_t                 out_hdr,
+    output logic signed [ SAMP_W-1:0] out_i,
+    output logic signed [ SAMP_W-1:0] out_q,
+    output logic                      out_present,
+    output logic        [LEVEL_W-1:0] out_level,
 
-  // SHADOW READ
-  output logic                     shadow_req,
-  output logic [CH_W-1:0]          shadow_ch,
-  output logic [3:0]               shadow_word,
-  input  logic                     shadow_gnt,
-  input  logic                     shadow_rvalid,
-  input  logic [31:0]              shadow_rdata,
+    // SHADOW READ
+    output logic            shadow_req,
+    output logic [CH_W-1:0] shadow_ch,
+    output logic [     3:0] shadow_word,
+    input  logic            shadow_gnt,
+    input  logic            shadow_rvalid,
+    input  logic [    31:0] shadow_rdata,
 
-  output logic                     overflow
+    output logic overflow
 );
 
-  rdm_chan_pwr_if  in_link ();
-  rdm_pwr_tim_if   out_link ();
+  rdm_chan_pwr_if in_link ();
+  rdm_pwr_tim_if out_link ();
   rdm_shadow_rd_if shadow_link ();
-  rdm_overflow_if  overflow_link ();
+  rdm_overflow_if overflow_link ();
 
   assign in_link.valid = in_valid;
   assign in_link.hdr   = in_hdr;
@@ -61,14 +61,14 @@ module rdm_pwr_wrap
   assign shadow_link.rdata  = shadow_rdata;
 
   rdm_pwr #(
-    .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH)
   ) u_pwr (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .in      (in_link.sink),
-    .out     (out_link.source),
-    .shadow  (shadow_link.client),
-    .overflow(overflow_link.pwr)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (in_link.sink),
+      .out     (out_link.source),
+      .shadow  (shadow_link.client),
+      .overflow(overflow_link.pwr)
   );
 
   assign overflow = overflow_link.pwr_flag;

@@ -2,53 +2,53 @@
 module rdm_tim_wrap
   import rdm_pkg::*;
 #(
-  parameter int unsigned NUM_CH = 48
+    parameter int unsigned NUM_CH = 48
 ) (
-  input  logic                               clk,
-  input  logic                               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // FROM POWER DETECTOR
-  input  logic                               in_valid,
-  output logic                               in_ready,
-  input  item_hdr_t                          in_hdr,
-  input  logic signed [SAMP_W-1:0]           in_i,
-  input  logic signed [SAMP_W-1:0]           in_q,
-  input  logic                               in_present,
-  input  logic [LEVEL_W-1:0]                 in_level,
+    // FROM POWER DETECTOR
+    input  logic                      in_valid,
+    output logic                      in_ready,
+    input  item_hdr_t                 in_hdr,
+    input  logic signed [ SAMP_W-1:0] in_i,
+    input  logic signed [ SAMP_W-1:0] in_q,
+    input  logic                      in_present,
+    input  logic        [LEVEL_W-1:0] in_level,
 
-  // TO DETECTOR
-  output logic                               out_valid,
-  input  logic                               out_ready,
-  output item_hdr_t                          out_hdr,
-  output logic signed [ISI_W-1:0]            out_xm_i,
-  output logic signed [ISI_W-1:0]            out_xm_q,
-  output logic signed [ISI_W-1:0]            out_xp_i,
-  output logic signed [ISI_W-1:0]            out_xp_q,
-  output logic                               out_present,
-  output logic [LEVEL_W-1:0]                 out_level,
-  output logic                               out_track,
+    // TO DETECTOR
+    output logic                      out_valid,
+    input  logic                      out_ready,
+    output item_hdr_t                 out_hdr,
+    output logic signed [  ISI_W-1:0] out_xm_i,
+    output logic signed [  ISI_W-1:0] out_xm_q,
+    output logic signed [  ISI_W-1:0] out_xp_i,
+    output logic signed [  ISI_W-1:0] out_xp_q,
+    output logic                      out_present,
+    output logic        [LEVEL_W-1:0] out_level,
+    output logic                      out_track,
 
-  // BURST STATE FROM FRAMER
-  input  logic [NUM_CH-1:0]                  fb_epoch,
-  input  logic [NUM_CH-1:0][7:0]             fb_consumed,
-  input  logic [NUM_CH-1:0][7:0]             fb_history,
+    // BURST STATE FROM FRAMER
+    input logic [NUM_CH-1:0]      fb_epoch,
+    input logic [NUM_CH-1:0][7:0] fb_consumed,
+    input logic [NUM_CH-1:0][7:0] fb_history,
 
-  // SHADOW READ
-  output logic                               shadow_req,
-  output logic [CH_W-1:0]                    shadow_ch,
-  output logic [3:0]                         shadow_word,
-  input  logic                               shadow_gnt,
-  input  logic                               shadow_rvalid,
-  input  logic [31:0]                        shadow_rdata,
+    // SHADOW READ
+    output logic            shadow_req,
+    output logic [CH_W-1:0] shadow_ch,
+    output logic [     3:0] shadow_word,
+    input  logic            shadow_gnt,
+    input  logic            shadow_rvalid,
+    input  logic [    31:0] shadow_rdata,
 
-  output logic                               overflow
+    output logic overflow
 );
 
-  rdm_pwr_tim_if                     in_link ();
-  rdm_tim_ddet_if                    out_link ();
+  rdm_pwr_tim_if in_link ();
+  rdm_tim_ddet_if out_link ();
   rdm_burst_fb_if #(.NUM_CH(NUM_CH)) fb_link ();
-  rdm_shadow_rd_if                   shadow_link ();
-  rdm_overflow_if                    overflow_link ();
+  rdm_shadow_rd_if shadow_link ();
+  rdm_overflow_if overflow_link ();
 
   assign in_link.valid   = in_valid;
   assign in_link.hdr     = in_hdr;
@@ -83,15 +83,15 @@ module rdm_tim_wrap
   assign shadow_link.rdata  = shadow_rdata;
 
   rdm_tim #(
-    .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH)
   ) u_tim (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .in      (in_link.sink),
-    .out     (out_link.source),
-    .fb      (fb_link.timing),
-    .shadow  (shadow_link.client),
-    .overflow(overflow_link.tim)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (in_link.sink),
+      .out     (out_link.source),
+      .fb      (fb_link.timing),
+      .shadow  (shadow_link.client),
+      .overflow(overflow_link.tim)
   );
 
   assign overflow = overflow_link.tim_flag;

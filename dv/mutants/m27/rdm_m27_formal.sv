@@ -1,7 +1,7 @@
 // The framer's state store with its output register, read at the framer's spacing.
 module rdm_m27_formal #(
-    parameter int unsigned NUM_CH = 48,
-    localparam int unsigned WIDTH = $bits(rdm_frm_pkg::state_t),
+    parameter  int unsigned NUM_CH = 48,
+    localparam int unsigned WIDTH  = $bits(rdm_frm_pkg::state_t),
     localparam int unsigned ADDR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1
 ) (
     input logic              clk,

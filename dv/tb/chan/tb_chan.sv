@@ -50,16 +50,16 @@ module tb_chan
   int      accepted;
   int      injections_seen;
   int      peak_level;
-  longint  accept_cycle    [ 65536];
+  longint  accept_cycle    [65536];
   longint  worst_latency;
   int      saturated;
   bit      file_mode;
   bit      allow_overrun;
   string   case_name;
 
-  item_t   file_out        [NUM_CH] [$];
-  triple_t file_mix        [NUM_CH] [$];
-  triple_t file_cic        [NUM_CH] [$];
+  item_t   file_out[NUM_CH][$];
+  triple_t file_mix[NUM_CH][$];
+  triple_t file_cic[NUM_CH][$];
 
   function automatic void fail(string text);
     errors++;
@@ -411,8 +411,8 @@ module tb_chan
   endtask
 
   // STIMULUS
-  int  input_i    [$];
-  int  input_q    [$];
+  int  input_i                                             [$];
+  int  input_q                                             [$];
   int  tone_step;
   real tone_phase;
   bit  full_scale;  // every input sample is (32767, 32767)
@@ -910,7 +910,8 @@ module tb_chan
     fork
       send_samples(900, spacing_for(1, 4));
       begin
-        do @(posedge clk);
+        do
+        @(posedge clk);
         while (!(out.valid && out.ready && out.hdr.kind == KIND_APPLY && out.hdr.ch == '0 &&
                  sample_count > 600));
         for (int tap = 0; tap < 64; tap++) begin
@@ -976,7 +977,8 @@ module tb_chan
     fork
       send_samples(5200, spacing_for(2, 2));
       begin
-        do @(posedge clk);
+        do
+        @(posedge clk);
         while (!(out.valid && out.ready && out.hdr.kind == KIND_APPLY && out.hdr.ch == 6'd2 &&
                  sample_count > 1000));
         for (int tap = 0; tap < TAPS; tap++) begin

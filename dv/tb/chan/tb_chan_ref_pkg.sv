@@ -131,25 +131,25 @@ package tb_chan_ref_pkg;
   endfunction
 
   class chan_ref;
-    int             coef     [ BANKS] [TAPS];
-    bit             en       [MAX_CH];
-    int             rate     [MAX_CH];
-    int             bank     [MAX_CH];
-    bit      [31:0] phase    [MAX_CH];
-    bit      [31:0] freq     [MAX_CH];
-    longint         integ    [MAX_CH] [   2] [   4];
-    longint         delay    [MAX_CH] [   2] [   4];
-    int             count    [MAX_CH];
-    int             cic_count[MAX_CH];
-    int             line     [MAX_CH] [   2] [TAPS];
-    longint         peak_acc;  // largest accumulator magnitude since the last reset
+    int coef[BANKS][TAPS];
+    bit en[MAX_CH];
+    int rate[MAX_CH];
+    int bank[MAX_CH];
+    bit [31:0] phase[MAX_CH];
+    bit [31:0] freq[MAX_CH];
+    longint integ[MAX_CH][2][4];
+    longint delay[MAX_CH][2][4];
+    int count[MAX_CH];
+    int cic_count[MAX_CH];
+    int line[MAX_CH][2][TAPS];
+    longint peak_acc;  // largest accumulator magnitude since the last reset
 
-    item_t          out_exp  [MAX_CH] [   $];
-    triple_t        mix_exp  [MAX_CH] [   $];
-    triple_t        cic_exp  [MAX_CH] [   $];
+    item_t   out_exp[MAX_CH][$];
+    triple_t mix_exp[MAX_CH][$];
+    triple_t cic_exp[MAX_CH][$];
 
     function void reset();
-    peak_acc = 0;
+      peak_acc = 0;
       for (int ch = 0; ch < MAX_CH; ch++) begin
         en[ch] = 1'b0;
         out_exp[ch].delete();

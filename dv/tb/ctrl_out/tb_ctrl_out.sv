@@ -5,11 +5,11 @@ module tb_ctrl_out;
   import rdm_regs_pkg::*;
   import tb_ctrl_out_sb_pkg::*;
 
-  localparam int unsigned NUM_CH      = 8;
+  localparam int unsigned NUM_CH = 8;
   localparam int unsigned RATE_BUDGET = 16;
-  localparam int unsigned POOL_WORDS  = 2048;
-  localparam int unsigned POOL_PAGES  = POOL_WORDS / 16;
-  localparam int unsigned WATCHDOG    = 3_000_000;
+  localparam int unsigned POOL_WORDS = 2048;
+  localparam int unsigned POOL_PAGES = POOL_WORDS / 16;
+  localparam int unsigned WATCHDOG = 3_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -20,7 +20,10 @@ module tb_ctrl_out;
   rdm_sched_if #(.NUM_CH(NUM_CH)) sched ();
   rdm_coef_if coef ();
   rdm_park_if #(.NUM_CH(NUM_CH)) park ();
-  rdm_out_ctl_if #(.NUM_CH(NUM_CH), .PAGE_CNT_W(10)) outc ();
+  rdm_out_ctl_if #(
+      .NUM_CH    (NUM_CH),
+      .PAGE_CNT_W(10)
+  ) outc ();
   rdm_frm_evt_if evt ();
   rdm_shadow_rd_if shadow_pwr ();
   rdm_shadow_rd_if shadow_tim ();
@@ -32,7 +35,7 @@ module tb_ctrl_out;
   logic        pwrite = 1'b0;
   logic [15:0] paddr = '0;
   logic [31:0] pwdata = '0;
-  logic [3:0]  pstrb = '0;
+  logic [ 3:0] pstrb = '0;
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
@@ -60,48 +63,48 @@ module tb_ctrl_out;
 
   // DESIGN
   rdm_ctrl #(
-    .NUM_CH     (NUM_CH),
-    .RATE_BUDGET(RATE_BUDGET),
-    .POOL_WORDS (POOL_WORDS)
+      .NUM_CH     (NUM_CH),
+      .RATE_BUDGET(RATE_BUDGET),
+      .POOL_WORDS (POOL_WORDS)
   ) u_ctrl (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .paddr        (paddr),
-    .pwdata       (pwdata),
-    .pstrb        (pstrb),
-    .pprot        (3'd0),
-    .prdata       (prdata),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .irq          (irq),
-    .sched        (sched),
-    .coef         (coef),
-    .park         (park),
-    .outc         (outc),
-    .evt          (evt),
-    .shadow_pwr   (shadow_pwr),
-    .shadow_tim   (shadow_tim),
-    .shadow_frm   (shadow_frm),
-    .overflow     (unit_overflow.ctrl)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .paddr     (paddr),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (3'd0),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .irq       (irq),
+      .sched     (sched),
+      .coef      (coef),
+      .park      (park),
+      .outc      (outc),
+      .evt       (evt),
+      .shadow_pwr(shadow_pwr),
+      .shadow_tim(shadow_tim),
+      .shadow_frm(shadow_frm),
+      .overflow  (unit_overflow.ctrl)
   );
 
   rdm_out #(
-    .NUM_CH    (NUM_CH),
-    .POOL_WORDS(POOL_WORDS)
+      .NUM_CH    (NUM_CH),
+      .POOL_WORDS(POOL_WORDS)
   ) u_out (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .in           (dec),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tuser (m_axis_tuser),
-    .m_axis_tlast (m_axis_tlast),
-    .ctl          (outc),
-    .overflow     (out_overflow.out)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in           (dec),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast),
+      .ctl          (outc),
+      .overflow     (out_overflow.out)
   );
 
   int unsigned errors = 0;
@@ -126,17 +129,17 @@ module tb_ctrl_out;
   end
 
   // SHARED TEST STATE
-  int unsigned tb_count = 0;          // stamp of the next sample
+  int unsigned tb_count = 0;  // stamp of the next sample
   int unsigned last_command_stamp;
-  int unsigned park_stamp_sent [NUM_CH];
+  int unsigned park_stamp_sent                           [NUM_CH];
   int unsigned delivered_total = 0;
 
   // APB DRIVER
-  int unsigned apb_first_cycle;   // cycle number of the first access cycle
+  int unsigned apb_first_cycle;  // cycle number of the first access cycle
   int unsigned apb_done_cycle;
-  int unsigned apb_done_count;        // sample count in the completion cycle
+  int unsigned apb_done_count;  // sample count in the completion cycle
   int unsigned apb_max_wait = 0;
-  bit          event_in_first_cycle = 1'b0;  // pulse a fade onset and an overrun in the first access cycle
+  bit event_in_first_cycle = 1'b0;  // pulse a fade onset and an overrun in the first access cycle
   int unsigned event_ch = 0;
 
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
@@ -155,9 +158,9 @@ module tb_ctrl_out;
     penable         = 1'b1;
     apb_first_cycle = cycle;
     if (event_in_first_cycle) begin
-      evt.fade_onset     = 1'b1;
-      evt.fade_ch        = CH_W'(event_ch);
-      sched.overrun      = 1'b1;
+      evt.fade_onset = 1'b1;
+      evt.fade_ch    = CH_W'(event_ch);
+      sched.overrun  = 1'b1;
     end
     @(posedge clk);
     #1;
@@ -191,7 +194,8 @@ module tb_ctrl_out;
     logic [31:0] rdata;
     bit          err;
     apb(1'b1, addr, data, rdata, err);
-    check(err == exp_err, $sformatf("write %h: PSLVERR %0d, expected %0d %s", addr, err, exp_err, what));
+    check(err == exp_err, $sformatf(
+          "write %h: PSLVERR %0d, expected %0d %s", addr, err, exp_err, what));
   endtask
 
   task automatic rd(logic [15:0] addr, output logic [31:0] data, input bit exp_err = 1'b0);
@@ -203,7 +207,8 @@ module tb_ctrl_out;
   task automatic rd_expect(logic [15:0] addr, logic [31:0] expected, string what);
     logic [31:0] data;
     rd(addr, data);
-    check(data === expected, $sformatf("%s: read %h from %h, expected %h", what, data, addr, expected));
+    check(data === expected, $sformatf(
+          "%s: read %h from %h, expected %h", what, data, addr, expected));
   endtask
 
   function automatic logic [15:0] ch_reg(int unsigned ch, logic [31:0] offset);
@@ -215,22 +220,22 @@ module tb_ctrl_out;
   endfunction
 
   // SHADOW MIRROR AND CHANNEL SETS
-  logic [31:0] mirror [NUM_CH][12];
+  logic [31:0] mirror[NUM_CH][12];
 
   task automatic write_set(int unsigned ch, bit enable, int unsigned rate, int unsigned bank,
                            int unsigned max_blocks, int unsigned rows = 16, int unsigned cols = 16,
                            int unsigned post_len = 16, int unsigned post_win = 2);
-    logic [31:0] words [12];
+    logic [31:0] words[12];
     words[0]  = 32'(enable) | (32'(rate) << RDM_SH_CTRL_RATE_SHIFT) | (32'(bank) << RDM_SH_CTRL_BANK_SHIFT);
-    words[1]  = 32'h0100_0000 + 32'(ch) * 32'h0011_0000;
-    words[2]  = 32'd5000;
-    words[3]  = 32'd2000;
-    words[4]  = 32'd2 | (32'd4 << 8) | (32'd64 << 16) | (32'd4 << 26);
-    words[5]  = 32'(rows) | (32'(cols) << 8) | (32'(max_blocks) << 16);
-    words[6]  = 32'd16 | (32'd12 << 8);
-    words[7]  = 32'(post_len) | (32'd12 << 8) | (32'(post_win) << 16) | (32'd40 << 20);
-    words[8]  = $urandom();
-    words[9]  = $urandom();
+    words[1] = 32'h0100_0000 + 32'(ch) * 32'h0011_0000;
+    words[2] = 32'd5000;
+    words[3] = 32'd2000;
+    words[4] = 32'd2 | (32'd4 << 8) | (32'd64 << 16) | (32'd4 << 26);
+    words[5] = 32'(rows) | (32'(cols) << 8) | (32'(max_blocks) << 16);
+    words[6] = 32'd16 | (32'd12 << 8);
+    words[7] = 32'(post_len) | (32'd12 << 8) | (32'(post_win) << 16) | (32'd40 << 20);
+    words[8] = $urandom();
+    words[9] = $urandom();
     words[10] = $urandom();
     words[11] = $urandom();
     for (int word = 0; word < 12; word++) begin
@@ -239,7 +244,8 @@ module tb_ctrl_out;
     end
   endtask
 
-  function automatic int unsigned quota_of(int unsigned max_blocks, int unsigned rows, int unsigned cols);
+  function automatic int unsigned quota_of(int unsigned max_blocks, int unsigned rows,
+                                           int unsigned cols);
     int unsigned words = 1 + (max_blocks * (rows * cols - 2) + 15) / 16;
     return (words + 15) / 16 + 1;
   endfunction
@@ -247,11 +253,11 @@ module tb_ctrl_out;
   // SAMPLE COUNTER AND CHANNELIZER MODEL
   int unsigned spacing = 64;
   bit          samples_on = 1'b0;
-  int unsigned expect_inject [NUM_CH];
-  bit          expect_valid [NUM_CH];
-  bit          expect_flush [NUM_CH];
+  int unsigned expect_inject     [NUM_CH];
+  bit          expect_valid      [NUM_CH];
+  bit          expect_flush      [NUM_CH];
   int unsigned injections = 0;
-  int unsigned inject_stamp [NUM_CH];
+  int unsigned inject_stamp      [NUM_CH];
 
   initial begin
     sched.sample_valid = 1'b0;
@@ -271,10 +277,15 @@ module tb_ctrl_out;
         check(due[ch], $sformatf("channel %0d: no injection due at sample %0d", ch, stamp));
       end
       if (due[ch]) begin
-        check(expect_valid[ch] && expect_inject[ch] == stamp,
-              $sformatf("channel %0d: injection at sample %0d, expected %0d (valid %0d)", ch, stamp,
-                        expect_inject[ch], expect_valid[ch]));
-        check(flush[ch] == expect_flush[ch], $sformatf("channel %0d: inject_flush %0d", ch, flush[ch]));
+        check(expect_valid[ch] && expect_inject[ch] == stamp, $sformatf(
+              "channel %0d: injection at sample %0d, expected %0d (valid %0d)",
+              ch,
+              stamp,
+              expect_inject[ch],
+              expect_valid[ch]
+              ));
+        check(flush[ch] == expect_flush[ch], $sformatf(
+              "channel %0d: inject_flush %0d", ch, flush[ch]));
         @(posedge clk);
         #1;
         sched.inject_valid = 1'b1;
@@ -340,7 +351,7 @@ module tb_ctrl_out;
   endtask
 
   // COEFFICIENT RAM MODEL
-  logic signed [17:0] coef_mem [8][256];
+  logic signed [17:0] coef_mem[8][256];
 
   initial begin
     coef.ack   = 1'b0;
@@ -370,18 +381,18 @@ module tb_ctrl_out;
     int unsigned word;
   } load_t;
 
-  load_t       load_queue   [3][$];
-  load_t       load_pending [3][$];
+  load_t       load_queue        [3]                                                    [$];
+  load_t       load_pending      [3]                                                    [$];
   int unsigned loads_checked = 0;
-  int unsigned load_wait     [3];   // cycles the oldest request of a port has waited
-  int unsigned load_wait_max [3];
+  int unsigned load_wait         [3];  // cycles the oldest request of a port has waited
+  int unsigned load_wait_max     [3];
 
   task automatic shadow_load(int unsigned ch);
     for (int word = 0; word < 12; word++) begin
       load_t load;
       load.ch   = ch;
       load.word = word;
-      load_queue[word % 3].push_back(load);
+      load_queue[word%3].push_back(load);
     end
   endtask
 
@@ -412,9 +423,14 @@ module tb_ctrl_out;
         check(load_pending[unit].size() != 0, "shadow: read data without a request");
         if (load_pending[unit].size() != 0) begin
           load = load_pending[unit].pop_front();
-          check(rdata === mirror[load.ch][load.word],
-                $sformatf("shadow port %0d: channel %0d word %0d read %h, expected %h", unit, load.ch,
-                          load.word, rdata, mirror[load.ch][load.word]));
+          check(rdata === mirror[load.ch][load.word], $sformatf(
+                "shadow port %0d: channel %0d word %0d read %h, expected %h",
+                unit,
+                load.ch,
+                load.word,
+                rdata,
+                mirror[load.ch][load.word]
+                ));
           loads_checked++;
         end
       end
@@ -465,11 +481,11 @@ module tb_ctrl_out;
     int unsigned cause;
   } item_t;
 
-  item_t       items [$];
+  item_t       items                                             [     $];
   bit          items_hold = 1'b0;
-  int unsigned item_gap = 0;   // largest random gap between items
+  int unsigned item_gap = 0;  // largest random gap between items
   scoreboard_c board = new();
-  burst_c      open_burst [NUM_CH];
+  burst_c      open_burst                                        [NUM_CH];
 
   initial begin
     dec.valid    = 1'b0;
@@ -490,16 +506,16 @@ module tb_ctrl_out;
           repeat ($urandom_range(0, item_gap)) @(posedge clk);
           #1;
         end
-        dec.valid      = 1'b1;
-        dec.hdr        = '0;
-        dec.hdr.ch     = CH_W'(item.ch);
-        dec.hdr.kind   = item.apply ? KIND_APPLY : KIND_DATA;
-        dec.hdr.flush  = item.flush;
-        dec.item       = item.item;
-        dec.bits       = item.bits;
-        dec.fade       = item.fade;
-        dec.mismatch   = item.mismatch;
-        dec.cause      = end_cause_e'(item.cause);
+        dec.valid     = 1'b1;
+        dec.hdr       = '0;
+        dec.hdr.ch    = CH_W'(item.ch);
+        dec.hdr.kind  = item.apply ? KIND_APPLY : KIND_DATA;
+        dec.hdr.flush = item.flush;
+        dec.item      = item.item;
+        dec.bits      = item.bits;
+        dec.fade      = item.fade;
+        dec.mismatch  = item.mismatch;
+        dec.cause     = end_cause_e'(item.cause);
       end
     end
   end
@@ -552,14 +568,15 @@ module tb_ctrl_out;
   endtask
 
   // Several channels' bursts interleaved item by item, each channel in order.
-  task automatic send_interleaved(int unsigned bursts, int unsigned max_symbols, int unsigned channels);
-    item_t  lanes [NUM_CH][$];
-    burst_c pending [NUM_CH][$];
+  task automatic send_interleaved(int unsigned bursts, int unsigned max_symbols,
+                                  int unsigned channels);
+    item_t  lanes    [NUM_CH][$];
+    burst_c pending  [NUM_CH][$];
     int     left = 0;
     for (int unsigned index = 0; index < bursts; index++) begin
-      int unsigned ch      = $urandom_range(0, channels - 1);
+      int unsigned ch = $urandom_range(0, channels - 1);
       int unsigned symbols = $urandom_range(0, max_symbols);
-      int unsigned cause   = $urandom_range(0, 3);
+      int unsigned cause = $urandom_range(0, 3);
       item_t       item;
       burst_c      burst = new(ch);
       burst.cause = cause;
@@ -598,13 +615,13 @@ module tb_ctrl_out;
   endtask
 
   // OUTPUT MONITOR AND SINK
-  int unsigned ready_percent = 100;
-  bit          sink_hold = 1'b0;
-  bit [31:0]   out_words [$];
-  bit [12:0]   out_users [$];
-  int unsigned drops_seen = 0;
-  int unsigned drops_on [NUM_CH];
-  int unsigned retires = 0;
+  int unsigned        ready_percent = 100;
+  bit                 sink_hold = 1'b0;
+  bit          [31:0] out_words           [     $];
+  bit          [12:0] out_users           [     $];
+  int unsigned        drops_seen = 0;
+  int unsigned        drops_on            [NUM_CH];
+  int unsigned        retires = 0;
 
   always @(posedge clk) begin
     #1;
@@ -637,9 +654,9 @@ module tb_ctrl_out;
   // CLOSE EVENTS
   // Each close event is logged with its cycle as control sees it, and the longest run of
   // consecutive cycles with one is kept, to show that events came in every cycle.
-  int unsigned close_log_cycle [$];
-  int unsigned close_log_ch [$];
-  bit          close_log_alarm [$];
+  int unsigned close_log_cycle   [$];
+  int unsigned close_log_ch      [$];
+  bit          close_log_alarm   [$];
   int unsigned close_run = 0;
   int unsigned close_run_max = 0;
 
@@ -690,18 +707,20 @@ module tb_ctrl_out;
       rd(ch_reg(ch, RDM_CH_STATE), data);
       count++;
     end while ((data & RDM_CH_STATE_APPLY_MASK) != state && count < limit / 10);
-    check((data & RDM_CH_STATE_APPLY_MASK) == state,
-          $sformatf("channel %0d: apply state %0d, expected %0d", ch, data & 3, state));
+    check((data & RDM_CH_STATE_APPLY_MASK) == state, $sformatf(
+          "channel %0d: apply state %0d, expected %0d", ch, data & 3, state));
   endtask
 
   // The command's stamp is the sample count in its completion cycle.
   task automatic command(int unsigned ch, bit flush, bit exp_err, string what = "");
-    logic [31:0] data;
-    bit          err;
-    int unsigned stamp;
-    apb(1'b1, 16'(RDM_COMMAND), 32'(ch) | (flush ? RDM_COMMAND_FLUSH : RDM_COMMAND_COMMIT), data, err);
+    logic        [31:0] data;
+    bit                 err;
+    int unsigned        stamp;
+    apb(1'b1, 16'(RDM_COMMAND), 32'(ch) | (flush ? RDM_COMMAND_FLUSH : RDM_COMMAND_COMMIT), data,
+        err);
     stamp = apb_done_count;
-    check(err == exp_err, $sformatf("command %s channel %0d: PSLVERR %0d, expected %0d", what, ch, err, exp_err));
+    check(err == exp_err, $sformatf(
+          "command %s channel %0d: PSLVERR %0d, expected %0d", what, ch, err, exp_err));
     last_command_stamp = stamp;
   endtask
 

@@ -30,8 +30,10 @@ endtask
 // there.
 task automatic case_reset_values(bit with_samples = 1'b1);
   rd_expect(16'(RDM_ID), RDM_ID_VALUE, "ID");
-  rd_expect(16'(RDM_BUILD), (32'(POOL_PAGES) << RDM_BUILD_PAGES_SHIFT) | (32'(RATE_BUDGET) << RDM_BUILD_RATE_SHIFT) |
-            32'(NUM_CH), "BUILD");
+  rd_expect(16'(RDM_BUILD),
+            (32'(POOL_PAGES) << RDM_BUILD_PAGES_SHIFT) | (32'(RATE_BUDGET) << RDM_BUILD_RATE_SHIFT) |
+            32'(NUM_CH),
+            "BUILD");
   rd_expect(16'(RDM_IRQ_STATUS), RDM_IRQ_STATUS_RESET, "IRQ_STATUS");
   rd_expect(16'(RDM_IRQ_ENABLE), RDM_IRQ_ENABLE_RESET, "IRQ_ENABLE");
   if (with_samples) begin
@@ -106,13 +108,15 @@ task automatic case_first_cycle_coef();
   logic [31:0] data;
   wr(coef_reg(0, 5), 32'h0002_0001, 1'b0, "coefficient write in the first cycle after reset");
   rd(coef_reg(0, 5), data);
-  check(data == 32'hFFFE_0001, $sformatf("coefficient read back %h, expected sign-extended FFFE0001", data));
+  check(data == 32'hFFFE_0001, $sformatf(
+        "coefficient read back %h, expected sign-extended FFFE0001", data));
 endtask
 
 task automatic case_bank_locks();
   wr(coef_reg(1, 0), 32'h100, 1'b1, "bank named by active sets");
   wr(coef_reg(5, 0), 32'h100, 1'b0, "free bank");
-  wr(ch_reg(0, RDM_SH_CTRL), mirror[0][0] & ~RDM_SH_CTRL_BANK_MASK | (32'd5 << RDM_SH_CTRL_BANK_SHIFT));
+  wr(ch_reg(0, RDM_SH_CTRL),
+     mirror[0][0] & ~RDM_SH_CTRL_BANK_MASK | (32'd5 << RDM_SH_CTRL_BANK_SHIFT));
   wr(coef_reg(5, 1), 32'h100, 1'b1, "bank named by a shadow set");
   wr(ch_reg(0, RDM_SH_CTRL), mirror[0][0]);
   wr(coef_reg(5, 1), 32'h100, 1'b0, "bank no longer named");
@@ -145,7 +149,7 @@ task automatic case_admission();
   command(NUM_CH - 1, 1'b0, 1'b1, "rate field 3");
   write_set(NUM_CH - 1, 1'b1, RDM_RATE_4800, 1, 15);
   wr(ch_reg(NUM_CH - 1, RDM_SH_FADE_THR), 32'd6000);
-  mirror[NUM_CH - 1][3] = 32'd6000;
+  mirror[NUM_CH-1][3] = 32'd6000;
   command(NUM_CH - 1, 1'b0, 1'b1, "fade threshold above detect threshold");
   rd_expect(ch_reg(NUM_CH - 1, RDM_CH_STATE), 32'h0, "refused commands leave the state");
 
@@ -156,7 +160,8 @@ task automatic case_admission();
   rd_expect(16'(RDM_RATE_USED), 32'(RATE_BUDGET), "RATE_USED at the budget");
   rd_expect(16'(RDM_PAGES_USED), 32'(POOL_PAGES), "PAGES_USED at the pool");
   rd(16'(RDM_IRQ_STATUS), data);
-  check((data & RDM_IRQ_COMMIT_REFUSED) != 0 && (data & RDM_IRQ_APPLY_DONE) != 0, "refused and done causes");
+  check((data & RDM_IRQ_COMMIT_REFUSED) != 0 && (data & RDM_IRQ_APPLY_DONE) != 0,
+        "refused and done causes");
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 endtask
 
@@ -178,19 +183,23 @@ task automatic case_apply_paths();
 
   // commit on an enabled channel: park report, then n_p + D_APPLY
   commit_expect(1, 1'b0, 1'b1);
-  rd_expect(ch_reg(1, RDM_CH_STATE), 32'h10 | (32'd1 << 5) | (32'd1 << 8) | RDM_APPLY_WAIT_IDLE, "WAIT_IDLE");
-  check(park.req[1] && park.commit_stamp[1] == STAMP_W'(last_command_stamp), "park request and stamp");
+  rd_expect(ch_reg(1, RDM_CH_STATE), 32'h10 | (32'd1 << 5) | (32'd1 << 8) | RDM_APPLY_WAIT_IDLE,
+            "WAIT_IDLE");
+  check(park.req[1] && park.commit_stamp[1] == STAMP_W'(last_command_stamp),
+        "park request and stamp");
   wr(ch_reg(1, RDM_SH_FREQ), 32'h55, 1'b1, "shadow write in WAIT_IDLE");
   command(1, 1'b0, 1'b1, "commit in WAIT_IDLE");
   rd_expect(16'(RDM_APPLY_BUSY_LO), 32'h2, "APPLY_BUSY_LO");
   wait_cycles(5 * spacing);
   report_after(1, 3);
-  rd_expect(ch_reg(1, RDM_CH_STATE) , 32'h10 | (32'd1 << 5) | (32'd1 << 8) | RDM_APPLY_WAIT_INJECT, "WAIT_INJECT");
+  rd_expect(ch_reg(1, RDM_CH_STATE), 32'h10 | (32'd1 << 5) | (32'd1 << 8) | RDM_APPLY_WAIT_INJECT,
+            "WAIT_INJECT");
   command(1, 1'b1, 1'b1, "flush in WAIT_INJECT");
   wr(ch_reg(1, RDM_SH_FREQ), 32'h55, 1'b1, "shadow write in WAIT_INJECT");
   wait_state(1, RDM_APPLY_IDLE);
   rd_expect(ch_reg(1, RDM_CH_PARK_STAMP), park_stamp_sent[1], "PARK_STAMP");
-  rd_expect(ch_reg(1, RDM_CH_RESTART_STAMP), park_stamp_sent[1] + D_APPLY + 1, "RESTART_STAMP after park");
+  rd_expect(ch_reg(1, RDM_CH_RESTART_STAMP), park_stamp_sent[1] + D_APPLY + 1,
+            "RESTART_STAMP after park");
 
   // late report: INTERNAL_OVERFLOW and the next sample
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
@@ -203,24 +212,28 @@ task automatic case_apply_paths();
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
 
   // flush in WAIT_IDLE replaces the commit with the frozen set, and a later report is ignored
-  wr(ch_reg(3, RDM_SH_CTRL), mirror[3][0] & ~RDM_SH_CTRL_BANK_MASK | (32'd2 << RDM_SH_CTRL_BANK_SHIFT));
+  wr(ch_reg(3, RDM_SH_CTRL),
+     mirror[3][0] & ~RDM_SH_CTRL_BANK_MASK | (32'd2 << RDM_SH_CTRL_BANK_SHIFT));
   mirror[3][0] = mirror[3][0] & ~RDM_SH_CTRL_BANK_MASK | (32'd2 << RDM_SH_CTRL_BANK_SHIFT);
   commit_expect(3, 1'b0, 1'b1);
   wait_cycles(3 * spacing);
-  wr(ch_reg(3, RDM_SH_CTRL), mirror[3][0] & ~RDM_SH_CTRL_BANK_MASK, 1'b1, "shadow write after the commit");
+  wr(ch_reg(3, RDM_SH_CTRL), mirror[3][0] & ~RDM_SH_CTRL_BANK_MASK, 1'b1,
+     "shadow write after the commit");
   commit_expect(3, 1'b1, 1'b1);
   park_report(3, tb_count);
   wait_state(3, RDM_APPLY_IDLE);
   rd_expect(ch_reg(3, RDM_CH_PARK_STAMP), 32'h0, "PARK_STAMP after an ignored report");
   rd_expect(ch_reg(3, RDM_CH_RESTART_STAMP), inject_stamp[3] + 1, "RESTART_STAMP after flush");
-  rd_expect(ch_reg(3, RDM_CH_STATE), 32'h10 | (32'd1 << 5) | (32'd2 << 8), "flush applied the committed bank");
+  rd_expect(ch_reg(3, RDM_CH_STATE), 32'h10 | (32'd1 << 5) | (32'd2 << 8),
+            "flush applied the committed bank");
 
   // IN_FLIGHT refuses everything
   items_hold = 1'b1;
   commit_expect(4, 1'b1, 1'b1);
   while (expect_valid[4]) @(posedge clk);
   rd(ch_reg(4, RDM_CH_STATE), data);
-  check((data & RDM_CH_STATE_APPLY_MASK) == RDM_APPLY_IN_FLIGHT, "IN_FLIGHT while the marker is held");
+  check((data & RDM_CH_STATE_APPLY_MASK) == RDM_APPLY_IN_FLIGHT,
+        "IN_FLIGHT while the marker is held");
   command(4, 1'b1, 1'b1, "flush in IN_FLIGHT");
   command(4, 1'b0, 1'b1, "commit in IN_FLIGHT");
   wr(ch_reg(4, RDM_SH_CTRL), mirror[4][0], 1'b1, "shadow write in IN_FLIGHT");
@@ -238,7 +251,8 @@ typedef enum {
   REPORT_AT_READY
 } report_at_e;
 
-task automatic report_in_access(int unsigned ch, int unsigned stamp, report_at_e at, int unsigned later = 0);
+task automatic report_in_access(int unsigned ch, int unsigned stamp, report_at_e at,
+                                int unsigned later = 0);
   wait (psel && penable);
   if (at == REPORT_LATER) begin
     repeat (later) @(posedge clk);
@@ -255,11 +269,11 @@ task automatic report_in_access(int unsigned ch, int unsigned stamp, report_at_e
 endtask
 
 // The channel waits in WAIT_IDLE, and the command meets its park report.
-task automatic race_case(int unsigned ch, logic [31:0] command_word, report_at_e at, int unsigned later,
-                         bit exp_err, bit report_taken, string what);
-  logic [31:0] data;
-  bit          err;
-  int unsigned stamp;
+task automatic race_case(int unsigned ch, logic [31:0] command_word, report_at_e at,
+                         int unsigned later, bit exp_err, bit report_taken, string what);
+  logic        [31:0] data;
+  bit                 err;
+  int unsigned        stamp;
   commit_expect(ch, 1'b0, 1'b1);
   wait_cycles(2 * spacing);
   @(negedge clk);
@@ -298,15 +312,19 @@ task automatic case_report_races();
 
   // a refused FLUSH takes nothing from the channel named by its low bits, nor from its own
   injections_before = injections;
-  race_case(5, 32'(5 + NUM_CH) | RDM_COMMAND_FLUSH, REPORT_AT_READY, 0, 1'b1, 1'b1, "flush past NUM_CH");
+  race_case(5, 32'(5 + NUM_CH) | RDM_COMMAND_FLUSH, REPORT_AT_READY, 0, 1'b1, 1'b1,
+            "flush past NUM_CH");
   race_case(5, 32'(5) | RDM_COMMAND_FLUSH | RDM_COMMAND_COMMIT, REPORT_AT_READY, 0, 1'b1, 1'b1,
             "flush with both bits");
 
   // an accepted FLUSH meets the report in its first cycle, later, and in its PREADY cycle
-  race_case(5, 32'(5) | RDM_COMMAND_FLUSH, REPORT_FIRST, 0, 1'b1, 1'b1, "report in the first cycle of a flush");
+  race_case(5, 32'(5) | RDM_COMMAND_FLUSH, REPORT_FIRST, 0, 1'b1, 1'b1,
+            "report in the first cycle of a flush");
   race_case(7, 32'(7) | RDM_COMMAND_FLUSH, REPORT_LATER, 3, 1'b1, 1'b1, "report during a flush");
-  race_case(7, 32'(7) | RDM_COMMAND_FLUSH, REPORT_AT_READY, 0, 1'b0, 1'b0, "report with the flush's PREADY");
-  check(injections - injections_before == 5, $sformatf("%0d markers for five applies", injections - injections_before));
+  race_case(7, 32'(7) | RDM_COMMAND_FLUSH, REPORT_AT_READY, 0, 1'b0, 1'b0,
+            "report with the flush's PREADY");
+  check(injections - injections_before == 5, $sformatf(
+        "%0d markers for five applies", injections - injections_before));
   rd(16'(RDM_IRQ_STATUS), data);
   check((data & RDM_IRQ_INTERNAL_OVERFLOW) == 0, "no overflow from the races");
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
@@ -321,8 +339,8 @@ task automatic case_live_sink(int unsigned bursts, int unsigned percent);
   wait_drained();
   board.flush_remaining();
   check(board.skipped == 0, $sformatf("%0d bursts dropped with a live sink", board.skipped));
-  check(board.delivered - delivered_before == bursts, $sformatf("%0d of %0d bursts delivered", board.delivered - delivered_before,
-                                                      bursts));
+  check(board.delivered - delivered_before == bursts, $sformatf(
+        "%0d of %0d bursts delivered", board.delivered - delivered_before, bursts));
   item_gap = 0;
 endtask
 
@@ -335,7 +353,8 @@ task automatic case_stall();
   end
   send_burst(1, 40, 1);
   wait_items_done();
-  check(drops_on[0] == 1 && drops_seen == 1, $sformatf("drops %0d on channel 0, %0d in all", drops_on[0], drops_seen));
+  check(drops_on[0] == 1 && drops_seen == 1, $sformatf(
+        "drops %0d on channel 0, %0d in all", drops_on[0], drops_seen));
   rd_expect(ch_reg(0, RDM_CH_QUOTA), (32'd15 << 16) | 32'd16, "QUOTA with 15 pages held");
   rd_expect(16'(RDM_DROP_COUNT), 32'd1, "DROP_COUNT");
   rd(16'(RDM_IRQ_STATUS), data);
@@ -363,8 +382,11 @@ task automatic case_stall();
   send_burst(0, 20, 3);
   wait_drained();
   board.flush_remaining();
-  check(board.skipped == 1 && board.skipped_on[0] == 1,
-        $sformatf("%0d bursts missing, %0d on channel 0, expected the one dropped", board.skipped, board.skipped_on[0]));
+  check(board.skipped == 1 && board.skipped_on[0] == 1, $sformatf(
+        "%0d bursts missing, %0d on channel 0, expected the one dropped",
+        board.skipped,
+        board.skipped_on[0]
+        ));
   check(board.errors == 0, "scoreboard clean after the stall");
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
   wr(16'(RDM_DROP_COUNT), 32'h0);
@@ -431,7 +453,8 @@ task automatic case_stalled_alarms();
   send_burst(3, 40, END_NO_POSTAMBLE);
   while (!m_axis_tvalid) @(posedge clk);
   check(m_axis_tuser[6] && m_axis_tuser[5:0] == 6'd3, "status word of the channel 3 burst waits");
-  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS with the sink stalled");
+  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1,
+            "FALSE_ALARMS with the sink stalled");
   rd_expect(ch_reg(3, RDM_CH_BURST_COUNT), bursts_before, "BURST_COUNT with the sink stalled");
   wait_cycles(500);
   check(m_axis_tvalid && m_axis_tuser[6], "status word still waits");
@@ -447,7 +470,8 @@ task automatic case_stalled_alarms();
   write_set(3, 1'b0, RDM_RATE_4800, 1, 15);
   commit_expect(3, 1'b1, 1'b1);
   wait_state(3, RDM_APPLY_IDLE);
-  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS of a disabled channel");
+  rd_expect(ch_reg(3, RDM_CH_FALSE_ALARMS), alarms_before + 1,
+            "FALSE_ALARMS of a disabled channel");
   rd_expect(ch_reg(3, RDM_CH_BURST_COUNT), bursts_before + 1, "BURST_COUNT of a disabled channel");
   write_set(3, 1'b1, RDM_RATE_4800, 1, 15);
   apply_and_wait(3);
@@ -466,8 +490,8 @@ task automatic case_stalled_alarms();
   end
   send_burst(4, 1264, END_LOST);
   wait_items_done();
-  check(drops_on[4] == drops_seen_before + 1, $sformatf("%0d drops on channel 4, expected one",
-                                                       drops_on[4] - drops_seen_before));
+  check(drops_on[4] == drops_seen_before + 1, $sformatf(
+        "%0d drops on channel 4, expected one", drops_on[4] - drops_seen_before));
   rd_expect(ch_reg(4, RDM_CH_FALSE_ALARMS), alarms_before + 1, "FALSE_ALARMS of a dropped burst");
   rd_expect(ch_reg(4, RDM_CH_BURST_COUNT), bursts_before, "BURST_COUNT in the stall");
   rd_expect(16'(RDM_DROP_COUNT), drops_before + 1, "DROP_COUNT of the dropped false alarm");
@@ -487,7 +511,8 @@ endtask
 // its low byte wraps. Each read must return the false alarms logged before its first access
 // cycle since the first cycle of the last clear. The rounds are spaced so that the sink keeps
 // up and nothing is dropped.
-function automatic int unsigned alarms_between(int unsigned ch, int unsigned from, int unsigned stop);
+function automatic int unsigned alarms_between(int unsigned ch, int unsigned from,
+                                               int unsigned stop);
   int unsigned count = 0;
   foreach (close_log_cycle[index]) begin
     if (close_log_ch[index] == ch && close_log_alarm[index] && close_log_cycle[index] >= from &&
@@ -498,8 +523,8 @@ function automatic int unsigned alarms_between(int unsigned ch, int unsigned fro
   return count;
 endfunction
 
-task automatic send_close_round(ref int unsigned alarms_sent [NUM_CH]);
-  burst_c bursts [NUM_CH];
+task automatic send_close_round(ref int unsigned alarms_sent[NUM_CH]);
+  burst_c bursts[NUM_CH];
   item_t  item;
   for (int ch = 0; ch < NUM_CH; ch++) begin
     bursts[ch]       = new(ch);
@@ -530,14 +555,14 @@ task automatic send_close_round(ref int unsigned alarms_sent [NUM_CH]);
 endtask
 
 task automatic case_close_every_cycle(int unsigned rounds);
-  int unsigned cleared_at [NUM_CH];
-  int unsigned alarms_sent [NUM_CH];
-  logic [31:0] bursts_before [NUM_CH];
-  int unsigned delivered_before [NUM_CH];
-  logic [31:0] drops_before;
-  int unsigned drops_seen_before;
-  bit          running = 1'b1;
-  logic [31:0] data;
+  int unsigned        cleared_at        [NUM_CH];
+  int unsigned        alarms_sent       [NUM_CH];
+  logic        [31:0] bursts_before     [NUM_CH];
+  int unsigned        delivered_before  [NUM_CH];
+  logic        [31:0] drops_before;
+  int unsigned        drops_seen_before;
+  bit                 running = 1'b1;
+  logic        [31:0] data;
   wait_drained();
   board.flush_remaining();
   close_log_cycle.delete();
@@ -571,30 +596,46 @@ task automatic case_close_every_cycle(int unsigned rounds);
           cleared_at[ch] = apb_first_cycle;
         end else begin
           rd(ch_reg(ch, RDM_CH_FALSE_ALARMS), data);
-          check(data == alarms_between(ch, cleared_at[ch], apb_first_cycle),
-                $sformatf("channel %0d FALSE_ALARMS %0d under closes every cycle, expected %0d", ch, data,
-                          alarms_between(ch, cleared_at[ch], apb_first_cycle)));
+          check(data == alarms_between(ch, cleared_at[ch], apb_first_cycle), $sformatf(
+                "channel %0d FALSE_ALARMS %0d under closes every cycle, expected %0d",
+                ch,
+                data,
+                alarms_between(
+                    ch, cleared_at[ch], apb_first_cycle
+                )
+                ));
         end
       end
     end
   join
   wait_drained();
   board.flush_remaining();
-  check(drops_seen == drops_seen_before, $sformatf("%0d bursts dropped in the close rounds", drops_seen - drops_seen_before));
-  check(close_log_cycle.size() == rounds * NUM_CH,
-        $sformatf("%0d close events for %0d bursts", close_log_cycle.size(), rounds * NUM_CH));
-  check(close_run_max >= NUM_CH, $sformatf("longest run of close events %0d cycles", close_run_max));
+  check(drops_seen == drops_seen_before, $sformatf(
+        "%0d bursts dropped in the close rounds", drops_seen - drops_seen_before));
+  check(close_log_cycle.size() == rounds * NUM_CH, $sformatf(
+        "%0d close events for %0d bursts", close_log_cycle.size(), rounds * NUM_CH));
+  check(close_run_max >= NUM_CH, $sformatf("longest run of close events %0d cycles", close_run_max
+        ));
   for (int ch = 0; ch < NUM_CH; ch++) begin
-    check(alarms_between(ch, 0, cycle) == alarms_sent[ch],
-          $sformatf("channel %0d: %0d false alarm closes reported, %0d sent", ch, alarms_between(ch, 0, cycle),
-                    alarms_sent[ch]));
-    rd_expect(ch_reg(ch, RDM_CH_FALSE_ALARMS), alarms_between(ch, cleared_at[ch], cycle), "FALSE_ALARMS after the run");
-    rd_expect(ch_reg(ch, RDM_CH_BURST_COUNT), bursts_before[ch] + board.delivered_on[ch] - delivered_before[ch],
+    check(alarms_between(ch, 0, cycle) == alarms_sent[ch], $sformatf(
+          "channel %0d: %0d false alarm closes reported, %0d sent",
+          ch,
+          alarms_between(
+              ch, 0, cycle
+          ),
+          alarms_sent[ch]
+          ));
+    rd_expect(ch_reg(ch, RDM_CH_FALSE_ALARMS), alarms_between(ch, cleared_at[ch], cycle),
+              "FALSE_ALARMS after the run");
+    rd_expect(ch_reg(ch, RDM_CH_BURST_COUNT),
+              bursts_before[ch] + board.delivered_on[ch] - delivered_before[ch],
               "BURST_COUNT after the run");
   end
-  rd_expect(ch_reg(2, RDM_CH_FALSE_ALARMS), alarms_sent[2], "channel 2 FALSE_ALARMS, never cleared");
+  rd_expect(ch_reg(2, RDM_CH_FALSE_ALARMS), alarms_sent[2],
+            "channel 2 FALSE_ALARMS, never cleared");
   check(alarms_sent[2] > 256, "channel 2 low byte wrapped");
-  rd_expect(16'(RDM_DROP_COUNT), drops_before + drops_seen - drops_seen_before, "DROP_COUNT after the run");
+  rd_expect(16'(RDM_DROP_COUNT), drops_before + drops_seen - drops_seen_before,
+            "DROP_COUNT after the run");
   rd(16'(RDM_IRQ_STATUS), data);
   check((data & RDM_IRQ_INTERNAL_OVERFLOW) == 0, "INTERNAL_OVERFLOW after closes every cycle");
   wr(16'(RDM_IRQ_STATUS), RDM_IRQ_ALL);
@@ -603,11 +644,12 @@ endtask
 // COUNTER EVENTS EVERY CYCLE
 // Fade onsets and overruns arrive in every cycle while the host reads and clears. Each expected
 // value counts the events before the first access cycle, from the first cycle of the last clear.
-int unsigned fade_log_cycle [$];
-int unsigned fade_log_ch [$];
-int unsigned overrun_cycles [$];
+int unsigned fade_log_cycle[$];
+int unsigned fade_log_ch[$];
+int unsigned overrun_cycles[$];
 
-function automatic int unsigned fades_between(int unsigned ch, int unsigned from, int unsigned stop);
+function automatic int unsigned fades_between(int unsigned ch, int unsigned from,
+                                              int unsigned stop);
   int unsigned count = 0;
   foreach (fade_log_cycle[index]) begin
     if (fade_log_ch[index] == ch && fade_log_cycle[index] >= from && fade_log_cycle[index] < stop) begin
@@ -628,10 +670,10 @@ function automatic int unsigned overruns_between(int unsigned from, int unsigned
 endfunction
 
 task automatic case_events_every_cycle(int unsigned cycles);
-  int unsigned cleared_at [NUM_CH];
-  int unsigned overrun_cleared_at;
-  bit          running = 1'b1;
-  logic [31:0] data;
+  int unsigned        cleared_at         [NUM_CH];
+  int unsigned        overrun_cleared_at;
+  bit                 running = 1'b1;
+  logic        [31:0] data;
   fade_log_cycle.delete();
   fade_log_ch.delete();
   overrun_cycles.delete();
@@ -673,25 +715,37 @@ task automatic case_events_every_cycle(int unsigned cycles);
           cleared_at[ch] = apb_first_cycle;
         end else if (pick == 1) begin
           rd(16'(RDM_OVERRUN_COUNT), data);
-          check(data == overruns_between(overrun_cleared_at, apb_first_cycle),
-                $sformatf("OVERRUN_COUNT %0d, expected %0d", data, overruns_between(overrun_cleared_at, apb_first_cycle)));
+          check(data == overruns_between(overrun_cleared_at, apb_first_cycle), $sformatf(
+                "OVERRUN_COUNT %0d, expected %0d",
+                data,
+                overruns_between(
+                    overrun_cleared_at, apb_first_cycle
+                )
+                ));
         end else if (pick == 2) begin
           wr(16'(RDM_OVERRUN_COUNT), 32'h0);
           overrun_cleared_at = apb_first_cycle;
         end else begin
           rd(ch_reg(ch, RDM_CH_FADE_ONSETS), data);
-          check(data == fades_between(ch, cleared_at[ch], apb_first_cycle),
-                $sformatf("channel %0d FADE_ONSETS %0d under events every cycle, expected %0d", ch, data,
-                          fades_between(ch, cleared_at[ch], apb_first_cycle)));
+          check(data == fades_between(ch, cleared_at[ch], apb_first_cycle), $sformatf(
+                "channel %0d FADE_ONSETS %0d under events every cycle, expected %0d",
+                ch,
+                data,
+                fades_between(
+                    ch, cleared_at[ch], apb_first_cycle
+                )
+                ));
         end
       end
     end
   join
   wait_cycles(8);
   for (int ch = 0; ch < NUM_CH; ch++) begin
-    rd_expect(ch_reg(ch, RDM_CH_FADE_ONSETS), fades_between(ch, cleared_at[ch], cycle), "FADE_ONSETS after the run");
+    rd_expect(ch_reg(ch, RDM_CH_FADE_ONSETS), fades_between(ch, cleared_at[ch], cycle),
+              "FADE_ONSETS after the run");
   end
-  rd_expect(16'(RDM_OVERRUN_COUNT), overruns_between(overrun_cleared_at, cycle), "OVERRUN_COUNT after the run");
+  rd_expect(16'(RDM_OVERRUN_COUNT), overruns_between(overrun_cleared_at, cycle),
+            "OVERRUN_COUNT after the run");
   check(fades_between(2, 0, cycle) > 512, "channel 2 low byte wrapped");
   rd(16'(RDM_IRQ_STATUS), data);
   check((data & RDM_IRQ_INTERNAL_OVERFLOW) == 0, "INTERNAL_OVERFLOW after events every cycle");
@@ -760,7 +814,8 @@ task automatic case_reset_in_traffic();
   fade_event(1);
   wait_cycles(400);
   rd(ch_reg(1, RDM_CH_STATE), data);
-  check((data & RDM_CH_STATE_APPLY_MASK) == RDM_APPLY_WAIT_IDLE, "channel 1 waits for its park report at the reset");
+  check((data & RDM_CH_STATE_APPLY_MASK) == RDM_APPLY_WAIT_IDLE,
+        "channel 1 waits for its park report at the reset");
   do_reset(4);
   delivered_total += board.delivered;
   board.clear();
@@ -828,10 +883,12 @@ task automatic case_flush_shrinks_quota();
   wait_state(CH, RDM_APPLY_IDLE);
   wait_drained();
   board.flush_remaining();
-  check(drops_on[CH] == drops_before,
-        $sformatf("channel %0d: the truncated burst was dropped (%0d drops)", CH, drops_on[CH] - drops_before));
-  check(board.delivered - delivered_before == 1 && board.skipped == 0,
-        $sformatf("%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped));
+  check(drops_on[CH] == drops_before, $sformatf(
+        "channel %0d: the truncated burst was dropped (%0d drops)", CH, drops_on[CH] - drops_before
+        ));
+  check(board.delivered - delivered_before == 1 && board.skipped == 0, $sformatf(
+        "%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped
+        ));
   rd_expect(16'(RDM_DROP_COUNT), 32'd0, "DROP_COUNT");
 endtask
 
@@ -905,10 +962,12 @@ task automatic case_flush_disable_close_page();
   wait_state(CH, RDM_APPLY_IDLE);
   wait_drained();
   board.flush_remaining();
-  check(drops_on[CH] == drops_before,
-        $sformatf("channel %0d: the truncated burst was dropped (%0d drops)", CH, drops_on[CH] - drops_before));
-  check(board.delivered - delivered_before == 1 && board.skipped == 0,
-        $sformatf("%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped));
+  check(drops_on[CH] == drops_before, $sformatf(
+        "channel %0d: the truncated burst was dropped (%0d drops)", CH, drops_on[CH] - drops_before
+        ));
+  check(board.delivered - delivered_before == 1 && board.skipped == 0, $sformatf(
+        "%0d of 1 bursts delivered, %0d missing", board.delivered - delivered_before, board.skipped
+        ));
 endtask
 
 // ONE OF MANY EQUAL BURSTS DROPPED
@@ -917,7 +976,7 @@ endtask
 // output queue takes the first four bursts (two words each) and frees their pages, the next two
 // hold both pages, and the seventh is dropped at its OPEN. After the drain two more bursts
 // follow, and the first of them carries the flag.
-task automatic send_same_burst(int unsigned ch, bit [1:0] symbols [10]);
+task automatic send_same_burst(int unsigned ch, bit [1:0] symbols[10]);
   item_t  item;
   burst_c burst = new(ch);
   burst.cause = 0;
@@ -943,7 +1002,7 @@ task automatic case_equal_bursts_drop();
   localparam int unsigned CH = 4;
   localparam int unsigned STALLED = 7;
   localparam int unsigned DROPPED = 6;
-  bit [1:0] symbols [10];
+  bit [1:0] symbols[10];
 
   ready_percent = 100;
   foreach (symbols[index]) begin
@@ -959,9 +1018,10 @@ task automatic case_equal_bursts_drop();
     wait_items_done();
     wait_cycles(100);
   end
-  check(drops_on[CH] == 1, $sformatf("%0d drops with the sink stalled, expected one", drops_on[CH]));
-  check(board.dropped_seq[CH].size() == 1 && board.dropped_seq[CH][0] == DROPPED,
-        $sformatf("dropped bursts %p, expected burst %0d", board.dropped_seq[CH], DROPPED));
+  check(drops_on[CH] == 1, $sformatf("%0d drops with the sink stalled, expected one", drops_on[CH]
+        ));
+  check(board.dropped_seq[CH].size() == 1 && board.dropped_seq[CH][0] == DROPPED, $sformatf(
+        "dropped bursts %p, expected burst %0d", board.dropped_seq[CH], DROPPED));
 
   sink_hold = 1'b0;
   wait_drained();
@@ -970,9 +1030,12 @@ task automatic case_equal_bursts_drop();
   end
   wait_drained();
   board.flush_remaining();
-  check(board.delivered_on[CH] == STALLED + 1 && board.skipped_on[CH] == 1,
-        $sformatf("%0d bursts delivered and %0d dropped, expected %0d and one", board.delivered_on[CH],
-                  board.skipped_on[CH], STALLED + 1));
+  check(board.delivered_on[CH] == STALLED + 1 && board.skipped_on[CH] == 1, $sformatf(
+        "%0d bursts delivered and %0d dropped, expected %0d and one",
+        board.delivered_on[CH],
+        board.skipped_on[CH],
+        STALLED + 1
+        ));
   rd_expect(16'(RDM_DROP_COUNT), 32'd1, "DROP_COUNT");
 endtask
 
@@ -1017,15 +1080,19 @@ initial begin
   check(apb_max_wait < 256, $sformatf("longest APB wait %0d cycles", apb_max_wait));
   check(loads_checked > 0, "no shadow loads checked");
   for (int unit = 0; unit < 3; unit++) begin
-    check(load_queue[unit].size() == 0 && load_pending[unit].size() == 0,
-          $sformatf("shadow port %0d still holds %0d requests and %0d reads at the end", unit,
-                    load_queue[unit].size(), load_pending[unit].size()));
-    check(load_wait_max[unit] <= 32,
-          $sformatf("shadow port %0d waited %0d cycles for a grant", unit, load_wait_max[unit]));
+    check(load_queue[unit].size() == 0 && load_pending[unit].size() == 0, $sformatf(
+          "shadow port %0d still holds %0d requests and %0d reads at the end",
+          unit,
+          load_queue[unit].size(),
+          load_pending[unit].size()
+          ));
+    check(load_wait_max[unit] <= 32, $sformatf(
+          "shadow port %0d waited %0d cycles for a grant", unit, load_wait_max[unit]));
   end
   check(board.errors == 0, $sformatf("%0d scoreboard errors", board.errors));
-  $display("tb_ctrl_out: %0d checks, %0d errors, %0d injections, %0d shadow loads, %0d bursts delivered",
-           checks, errors, injections, loads_checked, delivered_total + board.delivered);
+  $display(
+      "tb_ctrl_out: %0d checks, %0d errors, %0d injections, %0d shadow loads, %0d bursts delivered",
+      checks, errors, injections, loads_checked, delivered_total + board.delivered);
   if (errors == 0 && board.errors == 0) begin
     $display("TEST PASSED");
   end else begin

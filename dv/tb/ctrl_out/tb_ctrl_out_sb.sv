@@ -2,13 +2,13 @@
 package tb_ctrl_out_sb_pkg;
 
   class burst_c;
-    int unsigned ch;
-    int unsigned seq;             // send order within the channel
-    bit          dropped;
-    int unsigned cause;
-    bit [1:0]    symbols [$];
-    bit          fades   [$];
-    bit          misses  [$];
+    int unsigned       ch;
+    int unsigned       seq;  // send order within the channel
+    bit                dropped;
+    int unsigned       cause;
+    bit          [1:0] symbols                               [$];
+    bit                fades                                 [$];
+    bit                misses                                [$];
 
     function new(int unsigned channel);
       ch = channel;
@@ -16,12 +16,12 @@ package tb_ctrl_out_sb_pkg;
 
     // Expected words and TUSER, with the dropped flag given by the caller
     function void expect_words(bit dropped, ref bit [31:0] words[$], ref bit [12:0] users[$]);
-      int unsigned count;
-      int unsigned word_count;
-      bit [31:0]   data;
-      bit          fade;
-      int unsigned quality;
-      bit          truncated;
+      int unsigned        count;
+      int unsigned        word_count;
+      bit          [31:0] data;
+      bit                 fade;
+      int unsigned        quality;
+      bit                 truncated;
 
       count      = symbols.size();
       word_count = (count + 15) / 16;
@@ -57,16 +57,16 @@ package tb_ctrl_out_sb_pkg;
   // and a delivered burst must be the oldest one of its channel that is neither delivered nor
   // dropped.
   class scoreboard_c;
-    burst_c      lanes [64][$];   // sent and not yet delivered or given up, in send order
-    int unsigned sent_on [64];
-    int unsigned closes_on [64];  // CLOSE items the output unit has taken
-    bit          flag_due [64];
-    int unsigned dropped_seq [64][$];
+    burst_c lanes[64][$];  // sent and not yet delivered or given up, in send order
+    int unsigned sent_on[64];
+    int unsigned closes_on[64];  // CLOSE items the output unit has taken
+    bit flag_due[64];
+    int unsigned dropped_seq[64][$];
     int unsigned skipped;
-    int unsigned skipped_on [64];
+    int unsigned skipped_on[64];
     int unsigned delivered;
-    int unsigned delivered_on [64];
-    int unsigned false_alarms_on [64];
+    int unsigned delivered_on[64];
+    int unsigned false_alarms_on[64];
     int unsigned errors;
 
     function void clear();
@@ -122,10 +122,10 @@ package tb_ctrl_out_sb_pkg;
     endfunction
 
     function void deliver(bit [31:0] words[$], bit [12:0] users[$]);
-      bit [31:0]   exp_words[$];
-      bit [12:0]   exp_users[$];
-      int unsigned ch;
-      burst_c      burst;
+      bit          [31:0] exp_words[$];
+      bit          [12:0] exp_users[$];
+      int unsigned        ch;
+      burst_c             burst;
 
       ch = words[0][21:16];
       while (lanes[ch].size() != 0 && lanes[ch][0].dropped) begin
@@ -140,8 +140,9 @@ package tb_ctrl_out_sb_pkg;
       burst = lanes[ch].pop_front();
       burst.expect_words(flag_due[ch], exp_words, exp_users);
       if (exp_words != words || exp_users != users) begin
-        $error("scoreboard: channel %0d burst %0d: delivered %0d words (status %h), expected %0d (status %h)",
-               ch, burst.seq, words.size(), words[0], exp_words.size(), exp_words[0]);
+        $error(
+            "scoreboard: channel %0d burst %0d: delivered %0d words (status %h), expected %0d (status %h)",
+            ch, burst.seq, words.size(), words[0], exp_words.size(), exp_words[0]);
         errors++;
       end
       flag_due[ch] = 1'b0;
@@ -154,7 +155,8 @@ package tb_ctrl_out_sb_pkg;
       for (int ch = 0; ch < 64; ch++) begin
         while (lanes[ch].size() != 0) begin
           if (!lanes[ch][0].dropped) begin
-            $error("scoreboard: channel %0d burst %0d was neither delivered nor dropped", ch, lanes[ch][0].seq);
+            $error("scoreboard: channel %0d burst %0d was neither delivered nor dropped", ch,
+                   lanes[ch][0].seq);
             errors++;
           end
           give_up(lanes[ch].pop_front());

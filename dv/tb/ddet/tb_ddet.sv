@@ -4,7 +4,7 @@ module tb_ddet;
 
   parameter int unsigned NUM_CH = 48;
 
-  localparam int MAX_CYCLES   = 1_500_000;
+  localparam int MAX_CYCLES = 1_500_000;
   localparam int DRAIN_CYCLES = 1_000;
 
   logic clk = 1'b0;
@@ -15,19 +15,19 @@ module tb_ddet;
   // DEVICE UNDER TEST
   rdm_tim_ddet_if in_if ();
   rdm_ddet_frm_if out_if ();
-  logic           overflow;
+  logic overflow;
   rdm_overflow_if overflow_flags ();
 
   assign overflow = overflow_flags.ddet_flag;
 
   rdm_ddet #(
-    .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH)
   ) u_dut (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .in      (in_if),
-    .out     (out_if),
-    .overflow(overflow_flags.ddet)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (in_if),
+      .out     (out_if),
+      .overflow(overflow_flags.ddet)
   );
 
   // RANDOM SOURCE
@@ -74,7 +74,7 @@ module tb_ddet;
     logic               soft_present;
   } vector_t;
 
-  vector_t vectors [$];
+  vector_t vectors[$];
 
   function automatic void read_vectors(string path);
     int      fd;
@@ -89,7 +89,9 @@ module tb_ddet;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open vectors %s", path);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() < 2 || line[0] == "#") continue;
       tag  = line[0];
       item = '0;
@@ -99,8 +101,22 @@ module tb_ddet;
         item.apply = 1'b1;
         item.flush = flush[0];
       end else if (tag == "D") begin
-        count = $sscanf(line, "D %d %d %d %d %d %d %d %d %d %d %d %d", ch, stamp, field[0], field[1],
-                        field[2], field[3], field[4], field[5], field[6], field[7], field[8], field[9]);
+        count = $sscanf(
+            line,
+            "D %d %d %d %d %d %d %d %d %d %d %d %d",
+            ch,
+            stamp,
+            field[0],
+            field[1],
+            field[2],
+            field[3],
+            field[4],
+            field[5],
+            field[6],
+            field[7],
+            field[8],
+            field[9]
+        );
         if (count != 12) $fatal(1, "bad vector line: %s", line);
         item.xm_i         = field[0][ISI_W-1:0];
         item.xm_q         = field[1][ISI_W-1:0];
@@ -124,26 +140,26 @@ module tb_ddet;
   endfunction
 
   // TESTBENCH STATE
-  tb_rng   rng_drive;
-  tb_rng   rng_ready;
+  tb_rng rng_drive;
+  tb_rng rng_ready;
 
-  vector_t expected [NUM_CH][$];
+  vector_t expected[NUM_CH][$];
 
-  int      errors;
-  int      reports;
-  int      max_reports;
-  int      compared;
-  int      markers_compared;
-  int      saturated;
-  int      stalled_cycles;
-  int      back_to_back;
-  int      cycle;
-  int      drive_index;
-  int      gap_left;
-  int      reset_left;
-  int      ready_percent;
-  int      stall_left;
-  int      last_channel;
+  int errors;
+  int reports;
+  int max_reports;
+  int compared;
+  int markers_compared;
+  int saturated;
+  int stalled_cycles;
+  int back_to_back;
+  int cycle;
+  int drive_index;
+  int gap_left;
+  int reset_left;
+  int ready_percent;
+  int stall_left;
+  int last_channel;
 
   function automatic void fail(string text);
     errors++;
@@ -255,9 +271,16 @@ module tb_ddet;
     logic signed [SOFT_W-1:0] soft_q;
     soft_i = item.soft_i;
     soft_q = item.soft_q;
-    if (item.apply) return $sformatf("APPLY ch %0d flush %0d stamp %0d", item.ch, item.flush, item.stamp);
-    return $sformatf("DATA ch %0d stamp %0d soft %0d %0d present %0d", item.ch, item.stamp, soft_i, soft_q,
-                     item.soft_present);
+    if (item.apply)
+      return $sformatf("APPLY ch %0d flush %0d stamp %0d", item.ch, item.flush, item.stamp);
+    return $sformatf(
+        "DATA ch %0d stamp %0d soft %0d %0d present %0d",
+        item.ch,
+        item.stamp,
+        soft_i,
+        soft_q,
+        item.soft_present
+    );
   endfunction
 
   function automatic string show_seen(out_item_t item);
@@ -266,10 +289,17 @@ module tb_ddet;
     soft_i = item.soft_i;
     soft_q = item.soft_q;
     if (item.hdr.kind == KIND_APPLY) begin
-      return $sformatf("APPLY ch %0d flush %0d stamp %0d", item.hdr.ch, item.hdr.flush, item.hdr.stamp);
+      return $sformatf("APPLY ch %0d flush %0d stamp %0d", item.hdr.ch, item.hdr.flush,
+                       item.hdr.stamp);
     end
-    return $sformatf("DATA ch %0d stamp %0d soft %0d %0d present %0d", item.hdr.ch, item.hdr.stamp, soft_i,
-                     soft_q, item.present);
+    return $sformatf(
+        "DATA ch %0d stamp %0d soft %0d %0d present %0d",
+        item.hdr.ch,
+        item.hdr.stamp,
+        soft_i,
+        soft_q,
+        item.present
+    );
   endfunction
 
   function automatic string show_input(vector_t item);
@@ -281,8 +311,16 @@ module tb_ddet;
     xm_q = item.xm_q;
     xp_i = item.xp_i;
     xp_q = item.xp_q;
-    return $sformatf("x- %0d %0d x+ %0d %0d present %0d level %0d track %0d", xm_i, xm_q, xp_i, xp_q,
-                     item.present, item.level, item.track);
+    return $sformatf(
+        "x- %0d %0d x+ %0d %0d present %0d level %0d track %0d",
+        xm_i,
+        xm_q,
+        xp_i,
+        xp_q,
+        item.present,
+        item.level,
+        item.track
+    );
   endfunction
 
   task automatic check_output(out_item_t seen);
@@ -301,12 +339,24 @@ module tb_ddet;
     end else begin
       same = seen.hdr.kind == KIND_DATA && !seen.hdr.flush && seen.hdr.stamp == want.stamp &&
              seen.soft_i == want.soft_i && seen.soft_q == want.soft_q && seen.present == want.soft_present;
-      if ($signed(want.soft_i) inside {-63, 63} || $signed(want.soft_q) inside {-63, 63}) saturated++;
+      if ($signed(want.soft_i) inside {-63, 63} || $signed(want.soft_q) inside {-63, 63})
+        saturated++;
       compared++;
     end
     if (!same) begin
-      fail($sformatf("channel %0d item mismatch\n  input    %s\n  expected %s\n  seen     %s", ch,
-                     show_input(want), show_expected(want), show_seen(seen)));
+      fail($sformatf(
+           "channel %0d item mismatch\n  input    %s\n  expected %s\n  seen     %s",
+           ch,
+           show_input(
+               want
+           ),
+           show_expected(
+               want
+           ),
+           show_seen(
+               seen
+           )
+           ));
     end
   endtask
 
@@ -344,9 +394,9 @@ module tb_ddet;
   endfunction
 
   initial begin
-    string       path;
-    logic [31:0] seed;
-    int          reset_at;
+    string        path;
+    logic  [31:0] seed;
+    int           reset_at;
 
     seed = $urandom();
     void'($value$plusargs("seed=%d", seed));
@@ -364,7 +414,8 @@ module tb_ddet;
 
     // reset in mid-traffic
     reset_at = rng_drive.range(vectors.size() / 5, vectors.size() / 3);
-    while (drive_index < reset_at || (pending() < 3 && drive_index < reset_at + 200)) @(posedge clk);
+    while (drive_index < reset_at || (pending() < 3 && drive_index < reset_at + 200))
+    @(posedge clk);
     $display("tb_ddet: reset at item %0d with %0d items in flight", drive_index, pending());
     reset_left = rng_drive.range(2, 6);
 
@@ -378,8 +429,8 @@ module tb_ddet;
       end
     end
 
-    $display("tb_ddet: %0d symbols (%0d saturated) and %0d markers compared, %0d back-to-back", compared,
-             saturated, markers_compared, back_to_back);
+    $display("tb_ddet: %0d symbols (%0d saturated) and %0d markers compared, %0d back-to-back",
+             compared, saturated, markers_compared, back_to_back);
     $display("tb_ddet: %0d stalled cycles, %0d errors", stalled_cycles, errors);
     if (compared == 0 || markers_compared == 0) fail("nothing was compared");
     if (errors != 0) $fatal(1, "TEST FAILED");

@@ -48,17 +48,17 @@ module tb_dec;
   bit      first_after_reset = 1'b0;
 
   // Statistics
-  int      jobs_sent = 0;
-  int      items_checked = 0;
-  int      pay_checked = 0;
-  int      mismatches_seen = 0;
-  int      blocks_sent = 0;
-  int      clean_blocks = 0;
-  int      resets_done = 0;
-  int      accept_cycle                                       [int];
-  int      max_latency = 0;
+  int jobs_sent = 0;
+  int items_checked = 0;
+  int pay_checked = 0;
+  int mismatches_seen = 0;
+  int blocks_sent = 0;
+  int clean_blocks = 0;
+  int resets_done = 0;
+  int accept_cycle        [int];
+  int max_latency = 0;
 
-  int      reset_age = 0;
+  int reset_age = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -110,9 +110,9 @@ module tb_dec;
     job.fade    = new[length];
     job.payload = new[0];
 
-    amplitude   = $urandom_range(63, 18);
-    sigma       = 0;
-    erase_rate  = 0;
+    amplitude  = $urandom_range(63, 18);
+    sigma      = 0;
+    erase_rate = 0;
     case (content)
       CONTENT_NOISY: sigma = $urandom_range(40, 4);
       CONTENT_ERASED: begin

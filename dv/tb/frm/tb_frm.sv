@@ -27,23 +27,23 @@ module tb_frm;
   assign overflow = overflow_flags.frm_flag;
 
   rdm_frm #(
-    .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH)
   ) u_dut (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .in      (in),
-    .out     (out),
-    .dil     (dil),
-    .fb      (fb),
-    .park    (park),
-    .evt     (evt),
-    .shadow  (shadow),
-    .overflow(overflow_flags.frm)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (in),
+      .out     (out),
+      .dil     (dil),
+      .fb      (fb),
+      .park    (park),
+      .evt     (evt),
+      .shadow  (shadow),
+      .overflow(overflow_flags.frm)
   );
 
   // TEST STATE
   rng_t        rng;
-  frm_ref      refs         [NUM_CH];
+  frm_ref      refs                                                    [NUM_CH];
   int          errors;
   int          checks;
   int unsigned cycle;
@@ -68,8 +68,8 @@ module tb_frm;
     bit     present;
     int     offset;  // COMMIT: n_c after the next symbol's stamp
     bit     refusable;  // COMMIT: dropped outside IDLE, as control refuses it
-    int     ahead;      // COMMIT: n_c is the stamp of this many symbols later, when not negative
-    int     step;       // SYM: stamp distance to the next symbol
+    int     ahead;  // COMMIT: n_c is the stamp of this many symbols later, when not negative
+    int     step;  // SYM: stamp distance to the next symbol
     frm_set set;
   endclass
 
@@ -85,8 +85,8 @@ module tb_frm;
     acts[ch].push_back(act);
   endfunction
 
-  function automatic void add_control(int ch, act_e kind, frm_set set, int offset = 0, bit refusable = 1'b0,
-                                      int ahead = -1);
+  function automatic void add_control(int ch, act_e kind, frm_set set, int offset = 0,
+                                      bit refusable = 1'b0, int ahead = -1);
     action act = new();
     act.kind      = kind;
     act.ahead     = ahead;
@@ -112,8 +112,8 @@ module tb_frm;
   endfunction
 
   function automatic void add_point(int ch, int m, int noise, bit present = 1'b1);
-    add_sym(ch, clamp(cos8(m) + rng.range(-noise, noise)), clamp(cos8(m + 6) + rng.range(-noise, noise)),
-            present);
+    add_sym(ch, clamp(cos8(m) + rng.range(-noise, noise)), clamp(
+            cos8(m + 6) + rng.range(-noise, noise)), present);
   endfunction
 
   function automatic void add_noise(int ch, int count, bit present = 1'b0, int level = 8);
@@ -187,7 +187,11 @@ module tb_frm;
     do begin
       set.random_patterns(rng);
       tries++;
-    end while (!(sync_clear(set) && post_clear(set)) && tries < 10000);
+    end while (!(sync_clear(
+        set
+    ) && post_clear(
+        set
+    )) && tries < 10000);
     if (tries == 10000) fail("no clear sync word found");
   endfunction
 
@@ -210,9 +214,9 @@ module tb_frm;
   endfunction
 
   // SHADOW SERVER
-  logic [31:0] shadow_words [NUM_CH][16];
-  int          shadow_due   [$];
-  logic [31:0] shadow_data  [$];
+  logic [31:0] shadow_words  [NUM_CH] [16];
+  int          shadow_due    [     $];
+  logic [31:0] shadow_data   [     $];
   int          grant_percent;
 
   always @(posedge clk) begin
@@ -249,12 +253,12 @@ module tb_frm;
   frm_set pending    [NUM_CH];
   bit     drop_early [NUM_CH];
   int     next_stamp [NUM_CH];
-  int     outstanding[NUM_CH][2];
+  int     outstanding[NUM_CH] [2];
   int     reports;
 
   // Control's request lines, changed by several processes and driven from one
-  bit          req_want   [NUM_CH];
-  logic [15:0] stamp_want [NUM_CH];
+  bit          req_want  [NUM_CH];
+  logic [15:0] stamp_want[NUM_CH];
 
   always @(posedge clk) begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -272,20 +276,20 @@ module tb_frm;
   endfunction
 
   // DRIVER
-  bit     drive_valid;
-  int     drive_ch;
-  bit     drive_apply;
-  bit     drive_flush;
-  int     drive_stamp;
-  action  drive_act;
-  int     drive_si;
-  int     drive_sq;
-  bit     drive_present;
-  int     last_ch;
-  int     same_percent;
-  int     idle_percent;
-  int     driven;
-  int     refused;
+  bit    drive_valid;
+  int    drive_ch;
+  bit    drive_apply;
+  bit    drive_flush;
+  int    drive_stamp;
+  action drive_act;
+  int    drive_si;
+  int    drive_sq;
+  bit    drive_present;
+  int    last_ch;
+  int    same_percent;
+  int    idle_percent;
+  int    driven;
+  int    refused;
 
   // The marker of a parked channel goes before any control action, and at once when nothing else waits.
   function automatic bit inject_due(int ch);
@@ -323,8 +327,8 @@ module tb_frm;
     drive_sq      = int'(rng.next() % 128) - 64;
     drive_present = rng.chance(50);
     if (inject_due(ch)) begin
-      drive_apply   = 1'b1;
-      drive_stamp   = next_stamp[ch];
+      drive_apply = 1'b1;
+      drive_stamp = next_stamp[ch];
       next_stamp[ch] = (next_stamp[ch] + 1) & 16'hffff;
       ctl_state[ch] = CTL_IN_FLIGHT;
       return 1'b1;
@@ -336,14 +340,14 @@ module tb_frm;
         n_c = next_stamp[ch];
         for (int n = 0; n < act.ahead; n++) n_c = (n_c + acts[ch][n].step) & 16'hffff;
       end
-      pending[ch]                = act.set;
+      pending[ch] = act.set;
       load_shadow(ch, act.set);
-      req_want[ch]               = 1'b1;
-      stamp_want[ch]             = 16'(n_c);
-      refs[ch].commit            = 1'b1;
-      refs[ch].commit_stamp      = n_c;
-      drop_early[ch]             = rng.chance(50);
-      ctl_state[ch]              = CTL_WAIT_IDLE;
+      req_want[ch]          = 1'b1;
+      stamp_want[ch]        = 16'(n_c);
+      refs[ch].commit       = 1'b1;
+      refs[ch].commit_stamp = n_c;
+      drop_early[ch]        = rng.chance(50);
+      ctl_state[ch]         = CTL_WAIT_IDLE;
     end
     if (gated(ch)) return 1'b0;
     drive_act = acts[ch].pop_front();
@@ -353,8 +357,9 @@ module tb_frm;
     end
     if (drive_act.kind == ACT_FLUSH) begin
       // a flush that replaces a commit may drop the request at once, or hold it until the marker retires
-      if (ctl_state[ch] == CTL_WAIT_IDLE && (drive_act.offset != 0 || rng.chance(50))) drop_request(ch);
-      pending[ch]    = drive_act.set;
+      if (ctl_state[ch] == CTL_WAIT_IDLE && (drive_act.offset != 0 || rng.chance(50)))
+        drop_request(ch);
+      pending[ch] = drive_act.set;
       load_shadow(ch, drive_act.set);
       drive_apply    = 1'b1;
       drive_flush    = 1'b1;
@@ -374,9 +379,9 @@ module tb_frm;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in.valid    <= 1'b0;
-      drive_valid  = 1'b0;
-      last_ch      = -1;
+      in.valid <= 1'b0;
+      drive_valid = 1'b0;
+      last_ch     = -1;
     end else begin
       // handshake of the cycle that ends now
       if (drive_valid && in.ready) begin
@@ -386,7 +391,8 @@ module tb_frm;
           automatic int made = refs[drive_ch].jobs.size();
           refs[drive_ch].step(drive_act.si, drive_act.sq, drive_act.present, drive_stamp);
           for (int n = made; n < refs[drive_ch].jobs.size(); n++) begin
-            if (refs[drive_ch].jobs[n].kind == EXP_BLOCK) outstanding[drive_ch][refs[drive_ch].jobs[n].half]++;
+            if (refs[drive_ch].jobs[n].kind == EXP_BLOCK)
+              outstanding[drive_ch][refs[drive_ch].jobs[n].half]++;
           end
         end
         driven++;
@@ -402,14 +408,14 @@ module tb_frm;
         end
       end
 
-      in.valid       <= drive_valid;
-      in.hdr.ch      <= CH_W'(drive_ch);
-      in.hdr.kind    <= drive_apply ? KIND_APPLY : KIND_DATA;
-      in.hdr.flush   <= drive_flush;
-      in.hdr.stamp   <= 16'(drive_stamp);
-      in.soft_i      <= 7'(drive_si);
-      in.soft_q      <= 7'(drive_sq);
-      in.present     <= drive_present;
+      in.valid     <= drive_valid;
+      in.hdr.ch    <= CH_W'(drive_ch);
+      in.hdr.kind  <= drive_apply ? KIND_APPLY : KIND_DATA;
+      in.hdr.flush <= drive_flush;
+      in.hdr.stamp <= 16'(drive_stamp);
+      in.soft_i    <= 7'(drive_si);
+      in.soft_q    <= 7'(drive_sq);
+      in.present   <= drive_present;
     end
   end
 
@@ -446,7 +452,7 @@ module tb_frm;
   exp_job dec_job;
   int     dec_ch;
   int     dec_t;
-  read_t  read_pipe [2];
+  read_t  read_pipe     [2];
   int     ready_percent;
   int     read_percent;
   int     jobs_seen;
@@ -456,7 +462,7 @@ module tb_frm;
     if (!rst_n) begin
       out.ready <= 1'b0;
       dil.en    <= 1'b0;
-      dec_busy   = 1'b0;
+      dec_busy = 1'b0;
       read_pipe[0].valid = 1'b0;
       read_pipe[1].valid = 1'b0;
     end else begin
@@ -464,8 +470,14 @@ module tb_frm;
       if (read_pipe[1].valid) begin
         checks++;
         if (int'(dil.data) != read_pipe[1].expected) begin
-          fail($sformatf("channel %0d half %0d symbol %0d: read %h, expected %h", dec_ch, dec_job.half,
-                         read_pipe[1].t, dil.data, read_pipe[1].expected));
+          fail($sformatf(
+               "channel %0d half %0d symbol %0d: read %h, expected %h",
+               dec_ch,
+               dec_job.half,
+               read_pipe[1].t,
+               dil.data,
+               read_pipe[1].expected
+               ));
         end
       end
       read_pipe[1]       = read_pipe[0];
@@ -493,7 +505,7 @@ module tb_frm;
           end
           if (job.kind == EXP_APPLY) begin
             ctl_state[ch] = CTL_IDLE;
-            req_want[ch] = 1'b0;
+            req_want[ch]  = 1'b0;
           end
         end
       end
@@ -523,24 +535,36 @@ module tb_frm;
   task automatic check_job(int ch, exp_job job);
     bit match;
     case (job.kind)
-      EXP_OPEN:  match = out.hdr.kind == KIND_DATA && out.job == JOB_OPEN;
-      EXP_BLOCK: match = out.hdr.kind == KIND_DATA && out.job == JOB_BLOCK && int'(out.half) == job.half &&
+      EXP_OPEN: match = out.hdr.kind == KIND_DATA && out.job == JOB_OPEN;
+      EXP_BLOCK:
+      match = out.hdr.kind == KIND_DATA && out.job == JOB_BLOCK && int'(out.half) == job.half &&
                          int'(out.rows) == job.rows && int'(out.cols) == job.cols;
-      EXP_CLOSE: match = out.hdr.kind == KIND_DATA && out.job == JOB_CLOSE && int'(out.cause) == job.cause;
-      default:   match = out.hdr.kind == KIND_APPLY && out.hdr.flush == job.flush;
+      EXP_CLOSE:
+      match = out.hdr.kind == KIND_DATA && out.job == JOB_CLOSE && int'(out.cause) == job.cause;
+      default: match = out.hdr.kind == KIND_APPLY && out.hdr.flush == job.flush;
     endcase
     if (!match || int'(out.hdr.stamp) != job.stamp) begin
-      fail($sformatf("channel %0d: job %s half %0d %0dx%0d cause %0d kind %0d flush %0d stamp %0d, expected %s",
-                     ch, out.job.name(), out.half, out.rows, out.cols, out.cause, out.hdr.kind, out.hdr.flush,
-                     out.hdr.stamp, job.show()));
+      fail($sformatf(
+           "channel %0d: job %s half %0d %0dx%0d cause %0d kind %0d flush %0d stamp %0d, expected %s",
+           ch,
+           out.job.name(),
+           out.half,
+           out.rows,
+           out.cols,
+           out.cause,
+           out.hdr.kind,
+           out.hdr.flush,
+           out.hdr.stamp,
+           job.show()
+           ));
     end
   endtask
 
   // FEEDBACK AND EVENTS
-  logic     fb_epoch    [NUM_CH];
-  int       fb_consumed [NUM_CH];
-  int       fb_history  [NUM_CH];
-  int       onsets      [NUM_CH];
+  logic fb_epoch   [NUM_CH];
+  int   fb_consumed[NUM_CH];
+  int   fb_history [NUM_CH];
+  int   onsets     [NUM_CH];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -561,9 +585,16 @@ module tb_frm;
             automatic fb_snap_t snap = refs[ch].snaps.pop_front();
             if (snap.epoch !== fb.epoch[ch] || snap.consumed != int'(fb.consumed[ch]) ||
                 snap.history != int'(fb.history[ch])) begin
-              fail($sformatf("channel %0d: feedback epoch %0d consumed %0d history %h, expected %0d %0d %h", ch,
-                             fb.epoch[ch], fb.consumed[ch], fb.history[ch], snap.epoch, snap.consumed,
-                             snap.history));
+              fail($sformatf(
+                   "channel %0d: feedback epoch %0d consumed %0d history %h, expected %0d %0d %h",
+                   ch,
+                   fb.epoch[ch],
+                   fb.consumed[ch],
+                   fb.history[ch],
+                   snap.epoch,
+                   snap.consumed,
+                   snap.history
+                   ));
             end
           end
           fb_epoch[ch]    = fb.epoch[ch];
@@ -580,7 +611,8 @@ module tb_frm;
     if (drive_valid || dec_busy || out.valid) return 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (acts[ch].size() != 0 || refs[ch].jobs.size() != 0 || refs[ch].parks.size() != 0 ||
-          refs[ch].snaps.size() != 0) return 1'b0;
+          refs[ch].snaps.size() != 0)
+        return 1'b0;
       if (ctl_state[ch] != CTL_IDLE) return 1'b0;
     end
     return 1'b1;
@@ -595,21 +627,24 @@ module tb_frm;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       checks++;
       if (onsets[ch] != refs[ch].onsets) begin
-        fail($sformatf("%s: channel %0d fade onsets %0d, expected %0d", phase, ch, onsets[ch], refs[ch].onsets));
+        fail($sformatf(
+             "%s: channel %0d fade onsets %0d, expected %0d", phase, ch, onsets[ch], refs[ch].onsets
+             ));
       end
     end
-    $display("%0t: phase %s done, %0d items, %0d jobs, %0d blocks read, %0d park reports, %0d commits refused",
-             $time, phase, driven, jobs_seen, blocks_read, reports, refused);
+    $display(
+        "%0t: phase %s done, %0d items, %0d jobs, %0d blocks read, %0d park reports, %0d commits refused",
+        $time, phase, driven, jobs_seen, blocks_read, reports, refused);
   endtask
 
   // Counts of end causes per channel, for the intended outcome of directed bursts
-  int intended [NUM_CH][4];
-  int start_count [NUM_CH][4];
+  int intended[NUM_CH][4];
+  int start_count[NUM_CH][4];
 
   function automatic void mark_causes();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int cause = 0; cause < 4; cause++) begin
-        start_count[ch][cause]   = refs[ch].causes[cause];
+        start_count[ch][cause] = refs[ch].causes[cause];
         intended[ch][cause] = 0;
       end
     end
@@ -620,8 +655,14 @@ module tb_frm;
       for (int cause = 0; cause < 4; cause++) begin
         checks++;
         if (refs[ch].causes[cause] - start_count[ch][cause] != intended[ch][cause]) begin
-          fail($sformatf("%s: channel %0d cause %0d closed %0d bursts, built for %0d", phase, ch, cause,
-                         refs[ch].causes[cause] - start_count[ch][cause], intended[ch][cause]));
+          fail($sformatf(
+               "%s: channel %0d cause %0d closed %0d bursts, built for %0d",
+               phase,
+               ch,
+               cause,
+               refs[ch].causes[cause] - start_count[ch][cause],
+               intended[ch][cause]
+               ));
         end
       end
     end
@@ -658,7 +699,8 @@ module tb_frm;
       end
 
       // missing postamble
-      add_burst(ch, set, set.max_blocks * set.rows * set.cols + set.post_len + set.post_win, 1'b0, 4);
+      add_burst(ch, set, set.max_blocks * set.rows * set.cols + set.post_len + set.post_win, 1'b0,
+                4);
       add_noise(ch, 40);
       intended[ch][CAUSE_NO_POSTAMBLE]++;
 
@@ -704,7 +746,7 @@ module tb_frm;
   task automatic phase_markers();
     mark_causes();
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      frm_set set  = refs[ch].cfg.copy();
+      frm_set set = refs[ch].cfg.copy();
       frm_set next = random_set();
       int     length;
 
@@ -782,7 +824,8 @@ module tb_frm;
     ready_percent = 0;
     add_burst(ch, flushed, flushed.rows * flushed.cols, 1'b0, 3);
     add_control(ch, ACT_FLUSH, restarted);
-    add_burst(ch, restarted, restarted.rows * restarted.cols + rng.range(0, restarted.post_win), 1'b1, 3);
+    add_burst(ch, restarted, restarted.rows * restarted.cols + rng.range(0, restarted.post_win),
+              1'b1, 3);
     add_noise(ch, 20);
     intended[ch][CAUSE_TRUNCATED]++;
     intended[ch][CAUSE_NORMAL]++;
@@ -795,7 +838,9 @@ module tb_frm;
       foreach (refs[ch].jobs[n]) if (refs[ch].jobs[n].kind == EXP_BLOCK) blocks++;
     end
     checks++;
-    if (blocks < 2) fail($sformatf("flush half: channel %0d pushed %0d blocks with the decoder held", ch, blocks));
+    if (blocks < 2)
+      fail($sformatf("flush half: channel %0d pushed %0d blocks with the decoder held", ch, blocks
+           ));
     repeat (100) @(posedge clk);
     ready_percent = saved_ready;
     wait_drained($sformatf("flush half %0d on channel %0d", queued_half, ch));
@@ -852,8 +897,8 @@ module tb_frm;
           set = next;
         end
         add_noise(ch, rng.range(0, 20), rng.chance(20), rng.range(2, 40));
-        add_burst(ch, set, rng.range(1, set.max_blocks + 1) * set.rows * set.cols + rng.range(-4, 40),
-                  rng.chance(70), rng.range(0, 20), rng.chance(30) ? rng.range(0, 60) : -1,
+        add_burst(ch, set, rng.range(1, set.max_blocks + 1) * set.rows * set.cols + rng.range(-4, 40
+                  ), rng.chance(70), rng.range(0, 20), rng.chance(30) ? rng.range(0, 60) : -1,
                   rng.range(1, set.fade_limit + 3), rng.chance(50));
       end
       add_noise(ch, 60);
@@ -866,10 +911,10 @@ module tb_frm;
     int kind;
     int half;
     int cause;
-    int cells[];
+    int cells [];
   endclass
 
-  model_job model_jobs [$];
+  model_job model_jobs  [$];
   int       vector_jobs;
 
   task automatic phase_vectors(string path);
@@ -886,8 +931,20 @@ module tb_frm;
       string header;
       count = $fgets(header, fd);  // the line that names the generator
     end
-    count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d", tag, set.rows, set.cols, set.max_blocks,
-                    set.sync_len, set.sync_thr, set.post_len, set.post_thr, set.post_win, set.fade_limit);
+    count = $fscanf(
+        fd,
+        "%s %d %d %d %d %d %d %d %d %d",
+        tag,
+        set.rows,
+        set.cols,
+        set.max_blocks,
+        set.sync_len,
+        set.sync_thr,
+        set.post_len,
+        set.post_thr,
+        set.post_win,
+        set.fade_limit
+    );
     for (int i = 0; i < 32; i++) count = $fscanf(fd, "%d", set.sync[i]);
     for (int i = 0; i < 32; i++) count = $fscanf(fd, "%d", set.post[i]);
     model_jobs.delete();
@@ -925,8 +982,15 @@ module tb_frm;
     expected = model_jobs.pop_front();
     if (int'(out.job) != expected.kind || (out.job == JOB_BLOCK && int'(out.half) != expected.half) ||
         (out.job == JOB_CLOSE && int'(out.cause) != expected.cause)) begin
-      fail($sformatf("model vectors: job %s half %0d cause %0d, model %0d %0d %0d", out.job.name(), out.half,
-                     out.cause, expected.kind, expected.half, expected.cause));
+      fail($sformatf(
+           "model vectors: job %s half %0d cause %0d, model %0d %0d %0d",
+           out.job.name(),
+           out.half,
+           out.cause,
+           expected.kind,
+           expected.half,
+           expected.cause
+           ));
     end
     if (out.job == JOB_BLOCK) begin
       if (expected.cells.size() != job.cells.size()) begin
@@ -934,7 +998,8 @@ module tb_frm;
       end else begin
         foreach (job.cells[t]) begin
           if (job.cells[t] != expected.cells[t]) begin
-            fail($sformatf("model vectors: cell %0d %h, model %h", t, job.cells[t], expected.cells[t]));
+            fail($sformatf(
+                 "model vectors: cell %0d %h, model %h", t, job.cells[t], expected.cells[t]));
           end
         end
       end
@@ -948,9 +1013,9 @@ module tb_frm;
     @(posedge clk);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       frm_set set = new();
-      req_want[ch]    = 1'b0;
-      stamp_want[ch]  = 16'(rng.next());
-      refs[ch]        = new(set);
+      req_want[ch]   = 1'b0;
+      stamp_want[ch] = 16'(rng.next());
+      refs[ch]       = new(set);
       acts[ch].delete();
       ctl_state[ch]   = CTL_IDLE;
       countdown[ch]   = 0;
@@ -1026,7 +1091,8 @@ module tb_frm;
       phase_vectors(vectors);
       wait_drained("model vectors");
       checks++;
-      if (model_jobs.size() != 0) fail($sformatf("model vectors: %0d jobs missing", model_jobs.size()));
+      if (model_jobs.size() != 0)
+        fail($sformatf("model vectors: %0d jobs missing", model_jobs.size()));
       $display("model vectors: %0d jobs matched", vector_jobs);
     end
 
@@ -1037,13 +1103,15 @@ module tb_frm;
   end
 
   function automatic void show_state();
-    $display("driver: valid %0d channel %0d apply %0d, input ready %0d, decoder busy %0d", drive_valid,
-             drive_ch, drive_apply, in.ready, dec_busy);
+    $display("driver: valid %0d channel %0d apply %0d, input ready %0d, decoder busy %0d",
+             drive_valid, drive_ch, drive_apply, in.ready, dec_busy);
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      $display("channel %0d: control %s countdown %0d, %0d actions (head %0d), %0d jobs, %0d parks, %0d feedback, halves %0d %0d, payload %0d half %0d",
-               ch, ctl_state[ch].name(), countdown[ch], acts[ch].size(),
-               acts[ch].size() != 0 ? int'(acts[ch][0].kind) : -1, refs[ch].jobs.size(), refs[ch].parks.size(),
-               refs[ch].snaps.size(), outstanding[ch][0], outstanding[ch][1], refs[ch].payload, refs[ch].half);
+      $display(
+          "channel %0d: control %s countdown %0d, %0d actions (head %0d), %0d jobs, %0d parks, %0d feedback, halves %0d %0d, payload %0d half %0d",
+          ch, ctl_state[ch].name(), countdown[ch], acts[ch].size(),
+          acts[ch].size() != 0 ? int'(acts[ch][0].kind) : -1, refs[ch].jobs.size(),
+          refs[ch].parks.size(), refs[ch].snaps.size(), outstanding[ch][0], outstanding[ch][1],
+          refs[ch].payload, refs[ch].half);
     end
   endfunction
 

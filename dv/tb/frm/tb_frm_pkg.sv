@@ -30,17 +30,17 @@ package tb_frm_pkg;
 
   // FRAMER FIELDS OF A SHADOW SET
   class frm_set;
-    int rows       = 8;
-    int cols       = 4;
-    int max_blocks = 2;
-    int sync_len   = 16;
-    int sync_thr   = 10;
-    int post_len   = 12;
-    int post_thr   = 10;
-    int post_win   = 2;
-    int fade_limit = 20;
-    int sync       [32];
-    int post       [32];
+    int rows            = 8;
+    int cols            = 4;
+    int max_blocks      = 2;
+    int sync_len        = 16;
+    int sync_thr        = 10;
+    int post_len        = 12;
+    int post_thr        = 10;
+    int post_win        = 2;
+    int fade_limit      = 20;
+    int sync      [32];
+    int post      [32];
 
     function void random_patterns(rng_t rng);
       foreach (sync[i]) sync[i] = rng.range(0, 3);
@@ -72,13 +72,14 @@ package tb_frm_pkg;
     // Shadow word by index, as the host would write it
     function bit [31:0] word(int index);
       case (index)
-        5:       return 32'(rows) | (32'(cols) << 8) | (32'(max_blocks) << 16);
-        6:       return 32'(sync_len) | (32'(sync_thr) << 8);
-        7:       return 32'(post_len) | (32'(post_thr) << 8) | (32'(post_win) << 16) | (32'(fade_limit) << 20);
-        8:       return pack(sync, 0);
-        9:       return pack(sync, 16);
-        10:      return pack(post, 0);
-        11:      return pack(post, 16);
+        5: return 32'(rows) | (32'(cols) << 8) | (32'(max_blocks) << 16);
+        6: return 32'(sync_len) | (32'(sync_thr) << 8);
+        7:
+        return 32'(post_len) | (32'(post_thr) << 8) | (32'(post_win) << 16) | (32'(fade_limit) << 20);
+        8: return pack(sync, 0);
+        9: return pack(sync, 16);
+        10: return pack(post, 0);
+        11: return pack(post, 16);
         default: return 32'hdead_0000 | 32'(index);
       endcase
     endfunction
@@ -105,11 +106,19 @@ package tb_frm_pkg;
     int        cols;
     int        cause;
     bit        flush;
-    int        cells[];  // deinterleaver words in row order
+    int        cells [];  // deinterleaver words in row order
 
     function string show();
-      return $sformatf("%s stamp %0d half %0d %0dx%0d cause %0d flush %0d", kind.name(), stamp, half,
-                       rows, cols, cause, flush);
+      return $sformatf(
+          "%s stamp %0d half %0d %0dx%0d cause %0d flush %0d",
+          kind.name(),
+          stamp,
+          half,
+          rows,
+          cols,
+          cause,
+          flush
+      );
     endfunction
   endclass
 
@@ -121,30 +130,30 @@ package tb_frm_pkg;
 
   // ONE CHANNEL
   class frm_ref;
-    frm_set   cfg;
-    int       hist_i     [$];  // oldest first, 32 entries
-    int       fill;            // symbols since the restart, saturating at 32
-    int       searched;        // symbols since the restart or the last close
-    int       hist_q     [$];
-    bit       payload;
-    bit       parked;
-    bit       armed;
-    int       half;
-    int       blocks;
-    int       index;
-    int       fade_run;
-    int       cells      [2][256];  // by row * cols + col
-    bit       commit;
-    int       commit_stamp;
-    bit       epoch;
-    int       consumed;
-    int       history;
-    exp_job   jobs       [$];
-    int       parks      [$];
-    fb_snap_t snaps      [$];
-    int       onsets;
-    int       causes     [4];
-    int       opens;
+    frm_set cfg;
+    int hist_i[$];  // oldest first, 32 entries
+    int fill;  // symbols since the restart, saturating at 32
+    int searched;  // symbols since the restart or the last close
+    int hist_q[$];
+    bit payload;
+    bit parked;
+    bit armed;
+    int half;
+    int blocks;
+    int index;
+    int fade_run;
+    int cells[2][256];  // by row * cols + col
+    bit commit;
+    int commit_stamp;
+    bit epoch;
+    int consumed;
+    int history;
+    exp_job jobs[$];
+    int parks[$];
+    fb_snap_t snaps[$];
+    int onsets;
+    int causes[4];
+    int opens;
 
     function new(frm_set start);
       cfg  = start.copy();
@@ -185,8 +194,8 @@ package tb_frm_pkg;
       int c = 0;
       int a = 0;
       for (int i = 0; i < length; i++) begin
-        int si = hist_i[32 - length + i];
-        int sq = hist_q[32 - length + i];
+        int si = hist_i[32-length+i];
+        int sq = hist_q[32-length+i];
         case (pattern[i])
           0: c += si;
           1: c += sq;
@@ -236,8 +245,9 @@ package tb_frm_pkg;
         end else if (armed && !present) begin
           parked = 1;
           parks.push_back(stamp);
-        end else if (present && searched >= cfg.sync_len &&
-                     detected(cfg.sync, cfg.sync_len, cfg.sync_thr)) begin
+        end else if (present && searched >= cfg.sync_len && detected(
+                cfg.sync, cfg.sync_len, cfg.sync_thr
+            )) begin
           push_job(EXP_OPEN, stamp);
           payload  = 1;
           blocks   = 0;
@@ -267,8 +277,9 @@ package tb_frm_pkg;
         return;
       end
 
-      if (blocks >= 1 && index >= cfg.post_len - 1 && index <= last &&
-          detected(cfg.post, cfg.post_len, cfg.post_thr)) begin
+      if (blocks >= 1 && index >= cfg.post_len - 1 && index <= last && detected(
+              cfg.post, cfg.post_len, cfg.post_thr
+          )) begin
         close(CAUSE_NORMAL, stamp);
         return;
       end

@@ -4,7 +4,7 @@ module tb_pwr;
 
   parameter int unsigned NUM_CH = 48;
 
-  localparam int MAX_CYCLES   = 400_000;
+  localparam int MAX_CYCLES = 400_000;
   localparam int DRAIN_CYCLES = 300;
 
   logic clk = 1'b0;
@@ -13,23 +13,23 @@ module tb_pwr;
   always #5 clk = ~clk;
 
   // DEVICE UNDER TEST
-  rdm_chan_pwr_if  in_if ();
-  rdm_pwr_tim_if   out_if ();
+  rdm_chan_pwr_if in_if ();
+  rdm_pwr_tim_if out_if ();
   rdm_shadow_rd_if shadow_if ();
-  logic            overflow;
+  logic overflow;
   rdm_overflow_if overflow_flags ();
 
   assign overflow = overflow_flags.pwr_flag;
 
   rdm_pwr #(
-    .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH)
   ) u_dut (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .in      (in_if),
-    .out     (out_if),
-    .shadow  (shadow_if),
-    .overflow(overflow_flags.pwr)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (in_if),
+      .out     (out_if),
+      .shadow  (shadow_if),
+      .overflow(overflow_flags.pwr)
   );
 
   // RANDOM SOURCE
@@ -72,7 +72,7 @@ module tb_pwr;
     logic [LEVEL_W-1:0] level;
   } vector_t;
 
-  vector_t vectors [$];
+  vector_t vectors[$];
 
   function automatic void read_vectors(string path);
     int      fd;
@@ -92,7 +92,9 @@ module tb_pwr;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open vectors %s", path);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() < 2 || line[0] == "#") continue;
       tag  = line[0];
       item = '0;
@@ -122,28 +124,28 @@ module tb_pwr;
   endfunction
 
   // TESTBENCH STATE
-  tb_rng       rng_drive;
-  tb_rng       rng_ready;
-  tb_rng       rng_shadow;
+  tb_rng rng_drive;
+  tb_rng rng_ready;
+  tb_rng rng_shadow;
 
-  vector_t     expected   [NUM_CH][$];
-  int          in_flight  [NUM_CH];   // markers accepted and not yet out
-  logic [31:0] det_thr    [NUM_CH];
-  logic [31:0] fade_thr   [NUM_CH];
+  vector_t        expected [NUM_CH]                                      [$];
+  int             in_flight[NUM_CH];  // markers accepted and not yet out
+  logic    [31:0] det_thr  [NUM_CH];
+  logic    [31:0] fade_thr [NUM_CH];
 
-  int          errors;
-  int          reports;
-  int          max_reports;
-  int          compared;
-  int          markers_compared;
-  int          shadow_reads;
-  int          stalled_cycles;
-  int          cycle;
-  int          drive_index;
-  int          gap_left;
-  int          reset_left;
-  int          ready_percent;
-  int          stall_left;
+  int errors;
+  int reports;
+  int max_reports;
+  int compared;
+  int markers_compared;
+  int shadow_reads;
+  int stalled_cycles;
+  int cycle;
+  int drive_index;
+  int gap_left;
+  int reset_left;
+  int ready_percent;
+  int stall_left;
 
   function automatic void fail(string text);
     errors++;
@@ -169,7 +171,7 @@ module tb_pwr;
     int              due;
   } shadow_read_t;
 
-  shadow_read_t shadow_pending [$];
+  shadow_read_t shadow_pending[$];
   bit           grant_open;
   int           last_due;
 
@@ -206,11 +208,11 @@ module tb_pwr;
     shadow_read_t read;
     grant_open = rng_shadow.chance(40);
     shadow_if.rvalid = 1'b0;
-    shadow_if.rdata  = rng_shadow.next();
+    shadow_if.rdata = rng_shadow.next();
     if (shadow_pending.size() != 0 && shadow_pending[0].due <= cycle + 1) begin
       read = shadow_pending.pop_front();
       shadow_if.rvalid = 1'b1;
-      shadow_if.rdata  = shadow_data(read.ch, read.word);
+      shadow_if.rdata = shadow_data(read.ch, read.word);
     end
   endtask
 
@@ -218,13 +220,13 @@ module tb_pwr;
   bit in_taken;
 
   task automatic present_item(vector_t item);
-    in_if.valid      = 1'b1;
-    in_if.hdr.ch     = item.ch;
-    in_if.hdr.kind   = item.apply ? KIND_APPLY : KIND_DATA;
-    in_if.hdr.flush  = item.flush;
-    in_if.hdr.stamp  = item.stamp;
-    in_if.i          = item.i;
-    in_if.q          = item.q;
+    in_if.valid     = 1'b1;
+    in_if.hdr.ch    = item.ch;
+    in_if.hdr.kind  = item.apply ? KIND_APPLY : KIND_DATA;
+    in_if.hdr.flush = item.flush;
+    in_if.hdr.stamp = item.stamp;
+    in_if.i         = item.i;
+    in_if.q         = item.q;
 
     // A marker carries no sample, so its data fields are noise the unit must ignore.
     if (item.apply) begin
@@ -280,9 +282,9 @@ module tb_pwr;
   always @(negedge clk) begin
     if (reset_left > 0) begin
       reset_left--;
-      rst_n        = 1'b0;
-      in_if.valid  = 1'b0;
-      out_if.ready = 1'b0;
+      rst_n            = 1'b0;
+      in_if.valid      = 1'b0;
+      out_if.ready     = 1'b0;
       shadow_if.rvalid = 1'b0;
       shadow_pending.delete();
       clear_state();
@@ -318,9 +320,17 @@ module tb_pwr;
     logic signed [SAMP_W-1:0] q;
     i = item.i;
     q = item.q;
-    if (item.apply) return $sformatf("APPLY ch %0d flush %0d stamp %0d", item.ch, item.flush, item.stamp);
-    return $sformatf("DATA ch %0d stamp %0d i %0d q %0d present %0d level %0d", item.ch, item.stamp, i, q,
-                     item.present, item.level);
+    if (item.apply)
+      return $sformatf("APPLY ch %0d flush %0d stamp %0d", item.ch, item.flush, item.stamp);
+    return $sformatf(
+        "DATA ch %0d stamp %0d i %0d q %0d present %0d level %0d",
+        item.ch,
+        item.stamp,
+        i,
+        q,
+        item.present,
+        item.level
+    );
   endfunction
 
   task automatic check_output(vector_t seen);
@@ -341,8 +351,10 @@ module tb_pwr;
       compared++;
     end
     if (!same) begin
-      fail($sformatf("channel %0d item mismatch\n  expected %s\n  seen     %s", seen.ch, show(want),
-                     show(seen)));
+      fail(
+          $sformatf(
+          "channel %0d item mismatch\n  expected %s\n  seen     %s", seen.ch, show(want), show(seen)
+          ));
       if (want.apply) in_flight[seen.ch] = 0;
     end
   endtask
@@ -386,9 +398,9 @@ module tb_pwr;
   endfunction
 
   initial begin
-    string       path;
-    logic [31:0] seed;
-    int          reset_at;
+    string        path;
+    logic  [31:0] seed;
+    int           reset_at;
 
     seed = $urandom();
     void'($value$plusargs("seed=%d", seed));
@@ -408,7 +420,8 @@ module tb_pwr;
 
     // reset in mid-traffic
     reset_at = rng_drive.range(vectors.size() / 4, vectors.size() / 2);
-    while (drive_index < reset_at || (pending() < 3 && drive_index < reset_at + 200)) @(posedge clk);
+    while (drive_index < reset_at || (pending() < 3 && drive_index < reset_at + 200))
+    @(posedge clk);
     $display("tb_pwr: reset at item %0d with %0d items in flight", drive_index, pending());
     reset_left = rng_drive.range(2, 6);
 
@@ -422,8 +435,9 @@ module tb_pwr;
       end
     end
 
-    $display("tb_pwr: %0d samples and %0d markers compared, %0d shadow reads, %0d stalled cycles, %0d errors",
-             compared, markers_compared, shadow_reads, stalled_cycles, errors);
+    $display(
+        "tb_pwr: %0d samples and %0d markers compared, %0d shadow reads, %0d stalled cycles, %0d errors",
+        compared, markers_compared, shadow_reads, stalled_cycles, errors);
     if (compared == 0 || markers_compared == 0) fail("nothing was compared");
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
@@ -433,9 +447,10 @@ module tb_pwr;
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle >= MAX_CYCLES) begin
-      $error("watchdog: %0d items expected, driver at %0d of %0d, input valid %0b ready %0b, %0s %0d",
-             pending(), drive_index, vectors.size(), in_if.valid, in_if.ready, "shadow reads open",
-             shadow_pending.size());
+      $error(
+          "watchdog: %0d items expected, driver at %0d of %0d, input valid %0b ready %0b, %0s %0d",
+          pending(), drive_index, vectors.size(), in_if.valid, in_if.ready, "shadow reads open",
+          shadow_pending.size());
       $fatal(1, "TEST FAILED");
     end
   end

@@ -48,9 +48,9 @@ module tb_ram_2p;
   );
 
   tb_ram_2p_case #(
-      .DEPTH(300),
-      .WIDTH(40),
-      .OUT_REG(1'b1),
+      .DEPTH          (300),
+      .WIDTH          (40),
+      .OUT_REG        (1'b1),
       .ALLOW_COLLISION(1'b1)
   ) u_case3 (
       .clk   (clk),

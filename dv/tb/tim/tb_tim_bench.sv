@@ -1,6 +1,6 @@
 // One timing recovery build driven against the behavioural reference.
 module tb_tim_bench #(
-    parameter int unsigned NUM_CH = 48,
+    parameter int unsigned NUM_CH      = 48,
     parameter int unsigned SEED_OFFSET = 0
 ) (
     output bit done,
@@ -49,32 +49,32 @@ module tb_tim_bench #(
   tb_rng            rng_ready;
   tb_rng            rng_framer;
   tb_rng            rng_shadow;
-  tb_tim_ref        refs          [NUM_CH];
-  tb_signal         signals       [NUM_CH];
-  tb_plan           plans         [NUM_CH]                                            [$];
-  logic      [31:0] timing_word   [NUM_CH];
-  tb_sym_t          expected      [     $];
+  tb_tim_ref        refs       [NUM_CH];
+  tb_signal         signals    [NUM_CH];
+  tb_plan           plans      [NUM_CH] [$];
+  logic      [31:0] timing_word[NUM_CH];
+  tb_sym_t          expected   [     $];
 
-  bit               applied       [NUM_CH];  // a marker was sent since the last reset
-  bit               retired       [NUM_CH];  // the framer model took the last marker
-  int               sent_seq      [NUM_CH];
-  int               out_seq       [NUM_CH];
-  int               out_count     [NUM_CH];
-  int               frame_seq     [NUM_CH];
-  int               frame_count   [NUM_CH];
-  bit               frame_epoch   [NUM_CH];
-  logic      [ 7:0] frame_hist    [NUM_CH];
+  bit         applied    [NUM_CH];  // a marker was sent since the last reset
+  bit         retired    [NUM_CH];  // the framer model took the last marker
+  int         sent_seq   [NUM_CH];
+  int         out_seq    [NUM_CH];
+  int         out_count  [NUM_CH];
+  int         frame_seq  [NUM_CH];
+  int         frame_count[NUM_CH];
+  bit         frame_epoch[NUM_CH];
+  logic [7:0] frame_hist [NUM_CH];
 
-  int               cycle;
-  bit               abort_traffic;
-  int               slow_framer;
-  int               ready_percent;
-  logic      [15:0] stamp;
+  int          cycle;
+  bit          abort_traffic;
+  int          slow_framer;
+  int          ready_percent;
+  logic [15:0] stamp;
 
   // Testbench signals change at the falling edge, so every handshake is settled at the rising one.
 
   // OUTPUT READY
-  int               stall_left;
+  int stall_left;
 
   function automatic void drive_ready();
     if (stall_left > 0) begin

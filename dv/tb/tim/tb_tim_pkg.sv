@@ -76,39 +76,39 @@ package tb_tim_pkg;
   // REFERENCE OF ONE CHANNEL
   // Written from the specification with the absolute symbol position, in 64-bit arithmetic.
   class tb_tim_ref;
-    int            acq_step;
-    int            n_track;
-    int            n_max;
-    int            fade_step;
-    tb_plan        plan;
+    int     acq_step;
+    int     n_track;
+    int     n_max;
+    int     fade_step;
+    tb_plan plan;
 
-    longint        xi                  [ $];
-    longint        xq                  [ $];
-    longint        w_re;
-    longint        w_im;
-    longint        pwr;
-    longint        pos;
-    longint        votes;
-    longint        n_size;
-    longint        fade_count;
-    int            n;
-    int            j;
-    bit            mode_track;
-    bit            last_symbol_present;
-    bit            prev_present;
+    longint xi                  [$];
+    longint xq                  [$];
+    longint w_re;
+    longint w_im;
+    longint pwr;
+    longint pos;
+    longint votes;
+    longint n_size;
+    longint fade_count;
+    int     n;
+    int     j;
+    bit     mode_track;
+    bit     last_symbol_present;
+    bit     prev_present;
 
     // statistics
-    static int     emitted;
-    static int     tracked;
-    static int     grown;
-    static int     shrunk;
-    static int     stepped;
-    static int     quiet;
-    static int     cleared;
-    static int     capped;
+    static int emitted;
+    static int tracked;
+    static int grown;
+    static int shrunk;
+    static int stepped;
+    static int quiet;
+    static int cleared;
+    static int capped;
 
-    static longint cos_table           [32];
-    static longint sin_table           [32];
+    static longint cos_table    [32];
+    static longint sin_table    [32];
     static bit     tables_ready;
 
     function new();
