@@ -28,7 +28,7 @@ module rdm_ctrl_port_cov
 );
 
   localparam logic [15:0] COEF_BASE = 16'h1000;
-  localparam logic [15:0] COEF_END = 16'h1800;
+  localparam logic [15:0] COEF_END = 16'h3000;
   localparam logic [15:0] CHANNEL_BASE = 16'h4000;
   localparam logic [15:0] COMMAND_ADDR = 16'h0014;
   localparam int unsigned COMMIT_BIT = 8;
