@@ -39,6 +39,7 @@ module rdm_chan_fir
   localparam int unsigned RING_W = $clog2(FIR_TAPS);
   localparam int unsigned LINE_W = 2 * SAMP_W;
   localparam int unsigned LANE_W = $clog2(FIR_LANES);
+  localparam int unsigned PHASE_W = $clog2(FIR_TAPS / 32);  // phase within the decimation D
   localparam int unsigned ROW_W = RING_W - LANE_W;  // delay-line row within a bank
   localparam int unsigned LINE_A_W = CH_ADDR_W + ROW_W;
   localparam int unsigned CTX_W = RING_W + 1 + 2 + BANK_W;
@@ -147,11 +148,11 @@ module rdm_chan_fir
   end
 
   // CONTEXT UPDATE
-  fir_ctx_t              ctx;
-  logic     [       2:0] phase_mask;
-  logic     [BEAT_W-1:0] last_beat;
-  logic                  trigger;
-  logic     [       1:0] out_count;
+  fir_ctx_t               ctx;
+  logic     [PHASE_W-1:0] phase_mask;
+  logic     [ BEAT_W-1:0] last_beat;
+  logic                   trigger;
+  logic     [        1:0] out_count;
 
   assign ctx = fwd_hit ? fwd_ctx : ctx_rd_data;
 
@@ -172,7 +173,7 @@ module rdm_chan_fir
     endcase
   end
 
-  assign trigger   = b_data && ((ctx.wp[2:0] & phase_mask) == phase_mask);
+  assign trigger   = b_data && ((ctx.wp[PHASE_W-1:0] & phase_mask) == phase_mask);
   assign b_beats   = trigger || b_apply;
   assign out_count = 2'(trigger) + 2'(b_apply);
   assign ctx_wr_en = b_valid;

@@ -90,7 +90,17 @@ module rdm_ctrl_regs #(
     logic [1:0]      byte_offset;
   } channel_addr_t;
 
+  // The coefficient window is 1 KiB blocks 4 to 11, one block a bank.
+  typedef struct packed {
+    logic [1:0]           upper;
+    logic [3:0]           block;
+    logic [FIR_TAP_W-1:0] tap;
+    logic [1:0]           byte_offset;
+  } coef_addr_t;
+
   localparam logic [2:0] CHANNEL_AREA = 3'b010;
+  localparam logic [3:0] COEF_FIRST_BLOCK = 4'd4;
+  localparam logic [3:0] COEF_LAST_BLOCK = 4'd11;
 
   typedef enum logic [2:0] {
     AREA_NONE,
@@ -103,6 +113,7 @@ module rdm_ctrl_regs #(
   // verilator lint_off UNUSEDSIGNAL
   global_addr_t                  global_addr;  // byte offsets are ignored
   channel_addr_t                 channel_addr;
+  coef_addr_t                    coef_addr;
   // verilator lint_on UNUSEDSIGNAL
   area_e                         area;
   logic          [          3:0] global_word;
@@ -118,15 +129,16 @@ module rdm_ctrl_regs #(
   assign channel_word = channel_addr.word;
   assign channel_num  = channel_addr.ch;
   assign channel_idx  = channel_num[IDX_W-1:0];
-  // The window starts at 0x1000, so the bank is paddr[12:10] less 4.
-  assign coef_bank    = {~paddr[12], paddr[11:10]};
-  assign coef_tap     = paddr[9:2];
+  assign coef_addr    = paddr;
+  assign coef_bank    = BANK_W'(coef_addr.block - COEF_FIRST_BLOCK);
+  assign coef_tap     = coef_addr.tap;
 
   always_comb begin
     area = AREA_NONE;
     if (global_addr.upper == '0 && global_word <= REG_BUSY_HI) begin
       area = AREA_GLOBAL;
-    end else if (paddr[15:14] == 2'b00 && (paddr[13] ^ paddr[12])) begin
+    end else if (coef_addr.upper == '0 && coef_addr.block >= COEF_FIRST_BLOCK
+                 && coef_addr.block <= COEF_LAST_BLOCK) begin
       area = AREA_COEF;
     end else if (channel_addr.area == CHANNEL_AREA && 32'(channel_num) < NUM_CH) begin
       if (channel_word < 5'(SHADOW_WORDS - 4)) begin
