@@ -8,10 +8,16 @@ on an AXI4-Stream. It is configured over APB, and a channel can be
 reconfigured while the others carry traffic without any change to their
 output.
 
-This is release 1.0. Every feature of the specification is in, every unit is
-laid out and proved equal to its RTL, and no data corruption or hang is known.
-The receiver misses its BER target, and that and the other open points are
-listed under Known issues.
+This tree is release 1.0 with the changes planned for release 1.1: a
+channelizer FIR of 32·D taps that holds off a neighbour 20 dB stronger at the
+legal channel spacing, a sync search that waits for a full sync word after
+each close, a deinterleaver half that survives a flush, and RTL formatted and
+named to the house rules. The decoder's planned second pass is not built,
+because the floating-point model showed that it loses. Every feature of the
+specification is in and no data corruption or hang is known. Of the layout
+sign-off, only rdm_chan has been laid out and proved again on this tree (see
+Layout). The receiver misses its BER target, and that and the other open
+points are listed under Known issues.
 
 ```
  s_axis ─► CHAN ─► PWR ─► TIM ─► DDET ─► FRM ─► DEC ─► OUT ─► m_axis
@@ -25,8 +31,11 @@ listed under Known issues.
 ## Features
 
 - Time-shared channelizer: CORDIC mixer with a 32-bit NCO per channel, order-4
-  decimate-by-8 CIC, 64-tap polyphase FIR to 4 samples per symbol with two
-  MAC lanes, 8 coefficient banks with bank locking.
+  decimate-by-8 CIC, polyphase FIR to 4 samples per symbol with 32·D taps
+  (256, 128 and 64 at 2,400, 4,800 and 9,600 sym/s, 8 symbols at every rate),
+  four MAC lanes and a 42-bit accumulator, 8 coefficient banks of 256 taps
+  with bank locking. The generated coefficient sets reject a neighbour's
+  band at 2.5·Rs by about 49.5 dB.
 - Radiometer with detect and fade thresholds and hysteresis.
 - Square-law timing wave, random-walk loop with acquisition and tracking
   steps and fade-driven N, cubic Farrow interpolation at 1/32 symbol.
@@ -34,9 +43,9 @@ listed under Known issues.
   detection with residual Doppler removal. Soft symbols are normalized by a
   slow average of the level exponent, so they keep the amplitude of the
   fading, and limited to 7 bits a rail by one shift for both rails.
-- Power-gated sync correlation, postamble search in a window, censoring,
-  run-time R×C deinterleaver, end causes NORMAL, NO_POSTAMBLE, LOST and
-  TRUNCATED.
+- Power-gated sync correlation that needs a full sync word since the last
+  close, postamble search in a window, censoring, run-time R×C
+  deinterleaver, end causes NORMAL, NO_POSTAMBLE, LOST and TRUNCATED.
 - 16-state rate-2/3 TCM Viterbi decoder with erasures and a 3-bit quality
   per output word.
 - Per-channel shadow configuration applied at the channel's next idle point
@@ -138,12 +147,12 @@ this release. Its CI seeds run on this tree in `make test`.
 The targets are measured on the design through the top-level harness, under
 the fading test conditions of doc/test_conditions.rst, at 9,600 sym/s on six
 channels 100 kHz apart in the large build (seed 1). They were measured on
-the tree before the control changes of this release (the quota and bank held
-until an APPLY marker retires), which do not touch the receiver, and the
-short target cases of `make test` pass on this tree. The sync search of this
-tree, which starts only after the last close, also came after those runs. In
-the models it changed none of the receiver figures at 11 dB. In every run the
-design's bursts were equal to the bit-exact model's.
+this tree before its formatting pass and the naming of the coefficient
+window's address fields, and the short target cases of `make test` pass on
+this tree. In every run the design's bursts were equal to the bit-exact
+model's. The figures equal those of release 1.0: the 9,600 sym/s
+coefficient set is unchanged, and the framer's new sync rule changed no
+burst of these runs.
 
 | target | requirement | result | measured by |
 |---|---|---|---|
@@ -229,18 +238,24 @@ from that netlist.
   stripes (syn/pdn.tcl). Hold is repaired to a margin of 0.2 ns.
 - The units run at the large build's 48 channels, with two exceptions.
   rdm_ctrl has 70,000 cells at 48 channels and is laid out at the small
-  build. rdm_chan has 44,000 cells at 48 channels and 52,000 at 8, where its
-  RAMs fall below the macro size and become flops, so it is laid out at 32
-  channels (37,000 cells).
+  build. rdm_chan is laid out at 32 channels. With the FIR of 32·D taps it
+  has 51,000 cells at 48 channels and 44,754 at 32, so it stays above
+  40,000 cells at its reduced size. At 8 channels its RAMs fall below the
+  macro size and become flops, which makes it larger still.
 
 `make pnr-check` (syn/check_pnr.py) reads the reports of every unit and fails
 on a missing figure, an unrouted net or a wiring fault, a router DRC
 violation, or a negative worst setup or hold slack at either corner. Slacks
 are after extraction of the routed layout. Each unit was laid out on three
 cores (`PNR_CORES=3`) in 20 to 40 minutes, and none stopped at global
-routing. Every unit was laid out from the RTL of this release; for the units
-laid out before the last RTL changes elsewhere, synthesis of the present RTL
-gives a netlist identical to the one laid out.
+routing. rdm_chan was laid out from the RTL of this tree (synthesis of the
+tree as it stands gives a netlist identical to the one laid out). The other
+seven units were laid out from the RTL of release 1.0, and their RTL has
+changed since: the overflow flags through an interface in every unit, named
+fields in rdm_ctrl, rdm_tim, rdm_frm and rdm_out, registered RAM outputs in
+rdm_out, the Farrow products in rdm_tim, and the sync rule and half pointer
+in rdm_frm. Their rows are the release 1.0 figures and are not yet repeated
+on this tree.
 
 | unit | channels | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
@@ -250,17 +265,18 @@ gives a netlist identical to the one laid out.
 | rdm_pwr | 48 | 25,853 | 1,202 | +1.678 | +0.328 | +2.377 | +0.185 | 0 | proved |
 | rdm_frm | 48 | 25,217 | 3,722 | +0.695 | +0.156 | +1.947 | +0.057 | 0 | proved |
 | rdm_out | 48 | 31,817 | 2,624 | +3.538 | +0.397 | +7.038 | +0.111 | 0 | proved |
-| rdm_chan | 32 | 37,048 | 2,604 | +5.478 | +0.309 | +7.794 | +0.128 | 0 | proved |
+| rdm_chan | 32 | 44,754 | 3,479 | +5.765 | +0.304 | +7.783 | +0.108 | 0 | proved |
 | rdm_ctrl | 8 | 34,500 | 1,347 | +1.596 | +0.352 | +2.330 | +0.171 | 0 | proved |
 
 Slacks are in ns, and every unit has every net routed and no wiring fault
-(`make pnr-check`, 48 of 48 checks pass). Cells are those of the unit's
+(`make pnr-check`, 48 of 48 checks passed, the six of rdm_chan on this
+tree). Cells are those of the unit's
 synthesized netlist.
 
 `make pnr-eq` proves each routed netlist equal to the unit's RTL, in two
 steps: the synthesized netlist against the RTL, then the routed netlist
-against the synthesized one register by register. All eight units are
-proved, each in under a minute. Every proof starts both designs from two
+against the synthesized one register by register. All eight units were
+proved, each in under a minute, rdm_chan on this tree (28 s). Every proof starts both designs from two
 cycles of reset. Seven units also let an x of the RTL take any value. The
 x comes from flop RAMs read at the word being written and from per-channel
 arrays read past the last channel; that none of them reaches a port is
@@ -277,19 +293,31 @@ in dv/known_issues.txt. The other open points are these.
   test conditions (`make target-ber`), against 1e-3, and reaches 1e-3 at
   12.65 dB (`make target-fixed`). The models agree (5.0e-3 floating-point and
   5.3e-3 bit-exact at 11 dB over 600 bursts, 1e-3 at 12.79 and 12.81 dB).
-  Two receiver changes were measured: normalization of the soft symbols by a
-  slow level average with a limiter that keeps their angle (adopted, from
-  about 7e-3 to 5e-3), and a Doppler average of 128 symbols (within the
-  spread, not adopted). With the true carrier offset, timing and level all
-  given to the floating-point receiver the BER is still 3.1e-3, so most of
-  the loss lies in the receiver structure under this channel
-  (doc/test_conditions.rst).
+  Three receiver changes were measured: normalization of the soft symbols by
+  a slow level average with a limiter that keeps their angle (adopted, from
+  about 7e-3 to 5e-3), a Doppler average of 128 symbols (within the spread,
+  not adopted), and a decision-aided second pass of the decoder (it loses
+  against one pass at every span, 7.7e-3 at 11 dB with the shortest, so it
+  is not built). The errors lie in NORMAL bursts, mostly in blocks under
+  shadowing dips, and coherent detection with the true channel would give
+  about 1e-4, so the loss is in the detector (doc/test_conditions.rst,
+  Decoder second pass).
 - In the models, 4 or 5 of 600 bursts are missed at every point from 11 to
   14 dB. Those at 11 and 14 dB were traced to dips of the fading over the
   sync word (doc/test_conditions.rst, Missed bursts), and 596 of 600 meets
   the detection target.
 - The Doppler review cases check their bursts against the model only, not
   against the transmitted bits.
+- With 47 channels at 2,400 sym/s whose bursts all start on one sample, the
+  model's mean differential product over one channel's prefix came out
+  25 degrees off and its sync word was missed at an Eb/N0 of 25 dB
+  (`queue_block_large`, seed 1, first draw, which the generator draws
+  again). It does not happen with the other channels silent or sending
+  payload over that prefix, so it comes from the other channels' prefixes.
+  How it reaches the Doppler estimate was not traced.
+- The layouts of every unit but rdm_chan, and the gate-level checks
+  (`make gate`), are from release 1.0 and were not repeated on this tree
+  (see Layout).
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
   reading the RTL, not on the checker (see Layout).
@@ -301,11 +329,6 @@ in dv/known_issues.txt. The other open points are these.
 - The SRAM power grid gives PDN-0110 warnings (242 in rdm_out) where a Metal5 stripe overlaps the end of a macro's Metal4
   bar by only 0.12 µm. The power grid check of rdm_out finds VDD and VSS
   fully connected; the other units' grids were not checked that way.
-- Points of the RTL rules that a reading of the RTL found and that are not
-  changed in this release: the channelizer cuts the write pointer of its FIR
-  context and the coefficient tap address by bit position (rdm_chan_fir,
-  rdm_chan_coef), as does the register block for the coefficient window
-  (rdm_ctrl_regs).
 - Deliberate test bugs: m14 and m23 survive and are waived (each changes the
   reset value of a flag that no output can see). m17 and m35 are proved
   equivalent with `dv/mutants/equiv.sh`. m27 survives its bench and is
@@ -337,3 +360,9 @@ in dv/known_issues.txt. The other open points are these.
   set to 5 samples in the generator, and failed only at 0. The worst case
   of the derivation, every channel completing a block together, is not
   driven.
+- The flush case of the decoder's worst-case queue (`queue_flush_large`)
+  cannot fail on the hazard it was written for at a legal spacing: even with
+  the half pointer returning to 0 at a marker, as it did before this tree,
+  the restarted channel's first write into the queued half came 29,157
+  cycles after the decoder had read it. The framer bench's flush case
+  checks the half pointer itself.
