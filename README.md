@@ -121,26 +121,29 @@ dv/known_issues.txt is reported but does not fail the build.
 ## Measured results
 
 The figures of the first table come from one run of `bash .ci/run` on this
-tree, on 8 cores, with an empty HOME. The layout, equivalence, synthesis and
-gate-level figures are given under Synthesis and Layout.
+tree, on 8 cores, with an empty HOME, and from `make gate` on this tree. The
+layout, equivalence and synthesis figures are given under Synthesis and
+Layout.
 
 | what | result | measured by |
 |---|---|---|
-| unit testbenches, both simulators, fixed seeds and named cases | 52 of 52 runs pass | `make test` |
-| top-level cases against the bit-exact model, both builds (scenarios, reconfiguration, review, counter, reset, soak and short target cases) | 133 of 133 pass | `make test` |
-| model self-checks | 153 of 153 pass | `make test` |
-| lint, both builds | 12 of 12 pass | `make lint` |
+| unit testbenches, both simulators, fixed seeds and named cases | 56 of 56 runs pass | `make test` |
+| top-level cases against the bit-exact model, both builds (scenarios, reconfiguration, review, queue, counter, reset, soak and short target cases) | 149 of 149 pass | `make test` |
+| model self-checks | 175 of 175 pass | `make test` |
+| lint and formatting, both builds | 13 of 13 pass | `make lint` |
 | elaboration check, both builds | 6 of 6 pass | `make elab` |
-| line and branch coverage | 99.2% of lines (2,796 of 2,818) and 98.4% of branches (1,193 of 1,212) in each build, 48 of 48 cover points hit | `make coverage` |
+| line and branch coverage | 99.2% of lines (2,861 of 2,884) and 98.4% of branches (1,195 of 1,215) in each build, 65 of 65 cover points hit | `make coverage` |
 | formal proofs at 4 channels | 22 of 22 properties proved, unbounded | `make formal` |
 | deliberate test bugs | 25 of 30 killed, the other 5 waived or proved equivalent (known issues) | `make mutants-ci` |
-| synthesized small build on the top-level case `single` | passes (1,199,636 cycles) | `make gate` |
+| synthesized small build on the top-level case `single` | passes (1,200,916 cycles) | `make gate` |
 | synthesized small build from unknown values, control outputs known after reset | passes | `make gate` |
-| random soak, 46 long cases in both builds (17 with an overload stall, 12 with resets), 611 million cycles, 1,893 bursts | every case passes | `make top-stress-long` |
-| `bash .ci/run` | 403 passed, 0 failed, 5 known issues as listed, in 28 minutes | |
+| random soak, 46 long cases in both builds (17 with an overload stall, 12 with resets), 611 million cycles, 1,893 bursts | every case passes, on the RTL of release 1.0 | `make top-stress-long` |
+| `bash .ci/run` | 446 passed, 0 failed, 5 known issues as listed, in 41 minutes | |
 
-The long soak ran seeds 101 to 123 on the tree before the control changes of
-this release. Its CI seeds run on this tree in `make test`.
+The CI run shared the machine with a synthesis run and the gate-level run
+for part of its time. The long soak ran seeds 101 to 123 on the RTL of
+release 1.0 and was not repeated on this tree. Its CI seeds run on this tree
+in `make test`.
 
 ### Receiver targets
 
@@ -184,34 +187,37 @@ adjacent cases in `make test`, bit-exact against the model.
 
 ### Synthesis
 
-Synthesis of the large build (`make synth`) gives 252,910 cells, macros
-included, and an area of 13.6 mm², with a worst setup slack of +0.97 ns at
-the slow corner at 61.44 MHz and no failing endpoint. Hold is not timed by
-synthesis, and neither is the reset input (see Layout). The SRAM macros are:
+Synthesis of the large build (`make synth`, on this tree) gives 265,093
+cells, macros included, and an area of 16.3 mm², with a worst setup slack of
++0.33 ns at the slow corner at 61.44 MHz and no failing endpoint. Hold is not
+timed by synthesis, and neither is the reset input (see Layout). The SRAM
+macros are:
 
 | macro | count |
 |---|---|
 | RM_IHPSG13_2P_64x32_c2 | 27 |
 | RM_IHPSG13_2P_1024x16_c2_bm_bist | 24 |
+| RM_IHPSG13_2P_1024x32_c2_bm_bist | 12 |
 | RM_IHPSG13_1P_4096x8_c3_bm_bist | 10 |
 | RM_IHPSG13_2P_512x16_c2_bm_bist | 10 |
 | RM_IHPSG13_1P_64x64_c2_bm_bist | 6 |
-| RM_IHPSG13_2P_512x32_c2_bm_bist | 6 |
+| RM_IHPSG13_1P_512x16_c2_bm_bist | 5 |
 | RM_IHPSG13_2P_64x22_c2 | 5 |
 | RM_IHPSG13_2P_256x16_c2_bm_bist | 2 |
-| RM_IHPSG13_2P_256x32_c2_bm_bist | 2 |
+| RM_IHPSG13_2P_512x32_c2_bm_bist | 2 |
 | RM_IHPSG13_1P_1024x32_c2_bm_bist | 1 |
-| RM_IHPSG13_1P_256x48_c2_bm_bist | 1 |
 
-The worst paths run from the detector's Z averages to the magnitude
-registers of its phase stage, and from the radiometer's state RAM to its
-power register:
+The FIR's delay line takes the twelve 1024×32 macros, four banks of 3,072
+entries, and its coefficients the five 512×16 macros. The worst paths run
+from the APB address input, with its 6.5 ns input delay, to the read data
+register of control, and from the detector's Z averages to the magnitude
+registers of its phase stage:
 
 | endpoint | start point | slack (ns) |
 |---|---|---|
-| u_ddet.u_phase.zmag_i_q[39] | u_ddet.zavg_i[0] | +0.97 |
-| u_ddet.u_phase.zmag_i_q[38] | u_ddet.zavg_i[0] | +1.03 |
-| u_pwr.s3_power[31] | u_pwr.u_state_ram.rd_data[4] | +1.08 |
+| u_ctrl.u_regs.done_rdata[14] | paddr[11] | +0.33 |
+| u_ctrl.u_regs.done_rdata[10] | paddr[11] | +0.37 |
+| u_ddet.u_phase.zmag_i_q[38] | u_ddet.zavg_i[0] | +0.51 |
 
 The only timing exception is the one on the reset input, described under
 Layout.
@@ -315,9 +321,8 @@ in dv/known_issues.txt. The other open points are these.
   again). It does not happen with the other channels silent or sending
   payload over that prefix, so it comes from the other channels' prefixes.
   How it reaches the Doppler estimate was not traced.
-- The layouts of every unit but rdm_chan, and the gate-level checks
-  (`make gate`), are from release 1.0 and were not repeated on this tree
-  (see Layout).
+- The layouts of every unit but rdm_chan are from release 1.0 and were not
+  repeated on this tree (see Layout).
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
   reading the RTL, not on the checker (see Layout).
