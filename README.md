@@ -138,10 +138,9 @@ Layout.
 | synthesized small build on the top-level case `single` | passes (1,200,916 cycles) | `make gate` |
 | synthesized small build from unknown values, control outputs known after reset | passes | `make gate` |
 | random soak, 46 long cases in both builds (17 with an overload stall, 12 with resets), 611 million cycles, 1,893 bursts | every case passes, on the RTL of release 1.0 | `make top-stress-long` |
-| `bash .ci/run` | 446 passed, 0 failed, 5 known issues as listed, in 41 minutes | |
+| `bash .ci/run` | 446 passed, 0 failed, 5 known issues as listed, in 37 minutes | |
 
-The CI run shared the machine with a synthesis run and the gate-level run
-for part of its time. The long soak ran seeds 101 to 123 on the RTL of
+The long soak ran seeds 101 to 123 on the RTL of
 release 1.0 and was not repeated on this tree. Its CI seeds run on this tree
 in `make test`.
 
@@ -323,6 +322,14 @@ in dv/known_issues.txt. The other open points are these.
   How it reaches the Doppler estimate was not traced.
 - The layouts of every unit but rdm_chan are from release 1.0 and were not
   repeated on this tree (see Layout).
+- CI takes 37 minutes on 8 cores (`bash .ci/run` alone on the machine),
+  against an aim of half an hour. It was 28 minutes at release 1.0. The
+  steps are CPU-bound throughout, and the time went to the new top-level
+  cases (rate change, bank reuse, decoder queue, fade in the sync word, the
+  close weak burst on seed 36), the longer filters at 2,400 sym/s, and the
+  reset and soak runs added to coverage. The coverage step repeats every
+  top-level case of `make test` in an instrumented build (about 5,400 of
+  the 15,000 CPU-seconds), which is where a cut would come from.
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
   reading the RTL, not on the checker (see Layout).
