@@ -87,8 +87,9 @@ module rdm_chan_sweep
   // too wide for a carry chain in one cycle.
   logic [NUM_CH-1:0] below[PREFIX_LEVELS+1];
 
+  // A sized concatenation rather than a shift, which a one-channel build would shift out whole
   always_comb begin
-    below[0] = remaining << 1;
+    below[0] = NUM_CH'({remaining, 1'b0});
     for (int unsigned level = 0; level < PREFIX_LEVELS; level++) begin
       below[level+1] = below[level] | (below[level] << (1 << level));
     end
