@@ -1,0 +1,17 @@
+// Control and frame collector: active sets, frame boundaries, retune and flush.
+interface rdm_ra_cfg_if #(
+    parameter int unsigned NUM_CAR = 4
+);
+  import rdm_ra_pkg::*;
+
+  // control to collector
+  ra_cfg_t cfg[NUM_CAR];  // set in force for the next frame start
+  logic [NUM_CAR-1:0] retune;  // one cycle: the next frame started is dropped as RETUNE
+  logic [NUM_CAR-1:0] flush;  // one cycle: drop the frame in collection
+
+  // collector to control
+  logic [NUM_CAR-1:0] collecting;  // a frame is being written; cfg must not change while high
+
+  modport ctrl(output cfg, output retune, output flush, input collecting);
+  modport fcol(input cfg, input retune, input flush, output collecting);
+endinterface
