@@ -450,7 +450,7 @@ A second pass could only approach the bound with a reference that does not
 integrate the Doppler estimate, for example a frequency estimate of its own
 from the data-stripped z of the block, and with pass 1's errors kept out of
 the reference. Neither was measured.
-=======
+
 The table was measured before the sync search was limited to the symbols
 after the last close (specification, Correlation). We measured the 11 dB
 row again with that rule and it did not change in either receiver, and
@@ -515,3 +515,227 @@ bursts with the same ``score()``. The fixed-point comparison there runs the
 design and the floating-point receiver on the same samples from 9 to 15 dB,
 with 24,192 bits a point, which places the BER of 1e-3 to about ±0.3 dB. The
 README gives the figures.
+
+Random-access demodulator
+-------------------------
+
+The random-access figures are measured on the floating-point RA receiver
+(``rdm_model.ra.float_rx``), which resolves one frame on its own from the
+stored samples, as the bit-exact model and the design do. Its stimulus is
+built directly in the stored domain (``rdm_model.ra.traffic``). Each replica
+is the 100% root-raised-cosine pulse of unit energy at 4 samples a symbol,
+truncated at 8 symbols each side of its peak, placed at the replica's timing,
+carrier offset and phase. The noise is white complex Gaussian with unit power
+per stored sample, so N0 = 1, a burst's Es/N0 is its amplitude squared and
+Eb/N0 is Es/N0 − 3.01 dB. The channelizer is not in this path, so the figures
+are those of an ideal stored frame.
+
+Bursts are drawn as follows.
+
+* The first symbol's pulse peak lies G + δ symbols after the slot start, with
+  δ uniform over ±G.
+* The carrier offset is uniform over ±Rs/8. Each replica has its own uniform
+  carrier phase.
+* A frame carries a Poisson number of bursts with a mean of the load times
+  N_S. The replica slots of a burst are drawn uniformly without replacement.
+* Under fading, each terminal gets one gain process over the whole frame from
+  the conditions at the head of this document, drawn at 4 samples a symbol,
+  so both replicas see the same process at their own times. At 9,600 sym/s
+  f_D·T is 0.043. The gain has unit mean power, so Es/N0 is a mean over the
+  fading.
+
+Configuration
+~~~~~~~~~~~~~
+
+Every run uses this configuration. The residual and two-burst runs send one
+replica, the throughput and noise runs two.
+
+==========================  ===============================================
+field                       value
+==========================  ===============================================
+rate                        9,600 sym/s
+N_S, L_S                    16 slots of 128 symbols
+G                           4 symbols
+sync word                   32 symbols, q = 30321111221333222331213222131102
+                            (first symbol leftmost)
+R, C                        8 and 10, so P = 156 bits and 124 user bits
+detect threshold            0.70
+I_MAX                       4 passes
+s                           7 on AWGN (one segment over the payload), 3 under
+                            fading
+re-estimation               2 passes over whole 8-symbol payload segments,
+                            offset from segments 1 apart, then from the
+                            largest power of two up to J/2 (4 of J = 10)
+pulse of DET, DEM and CAN   the same RRC truncated at ±4 symbols (33 taps)
+==========================  ===============================================
+
+The threshold was set from noise alone. On the 32,000 slots of run M9 the
+false candidates were 9.0e-3 a slot at a threshold of 0.60, 1.6e-3 at 0.65
+and 2.8e-4 at 0.70. We chose 0.70 to keep them well below their target.
+
+Measurement
+~~~~~~~~~~~
+
+* Residual. One burst alone in a frame, in a random slot. The receiver runs
+  on the noisy frame. The waves it regenerates are subtracted from the
+  noiseless copy of the same frame, so the residual holds the estimation
+  error and not the noise. Residual and burst power are summed over the
+  burst's span, from 4 symbols before its first symbol's peak to 4 symbols
+  after its last, and their ratio is taken per burst. We give the mean of
+  the ratios and their 99th percentile. A burst that fails its CRC is not
+  cancelled and is left out, and the count says how many were kept.
+* Two bursts in one slot. Every slot of a frame holds two bursts, the
+  stronger 15 dB above the weaker, with the weaker at Eb/N0 = 14 dB. Timing
+  and offset are drawn independently over their ranges. In the close case
+  the weaker burst's δ and offset lie within 0.25 symbol and 0.03·Rs of the
+  stronger one's (clipped to their ranges). A slot counts when both bursts
+  are delivered.
+* Throughput. Distinct bursts delivered per slot, a burst counting once
+  whichever replica delivered it. Both receivers run on the same frames,
+  and the receiver with perfect cancellation subtracts the noiseless
+  replicas of each burst it accepts. Bursts have equal mean power at
+  Eb/N0 = 14 dB.
+* Noise alone. Frames of noise at the same N0, every slot visited once.
+  False candidates are DET's candidates, false deliveries the bursts that
+  pass CRC and header.
+
+Every command runs from the top of the tree with ``PYTHONPATH=dv/model``,
+and ``--jobs 3`` spreads the frames over three processes without changing
+the result:
+
+====  ==================================================================================
+run   command (``python3 -m rdm_model.ra.measure ...``)
+====  ==================================================================================
+M1    ``residual --seed 1 --bursts 300 --channel awgn --esn0 30``
+M2    ``residual --seed 1 --bursts 300 --channel fading --esn0 20``
+M3    ``residual --seed 1 --bursts 300 --channel fading --esn0 20 --sync-gain``
+M4    ``collision --seed 1 --frames 20``
+M5    ``collision --seed 1 --frames 20 --close``
+M6    ``throughput --seed 1 --frames 200 --load L --channel awgn``
+M7    ``throughput --seed 1 --frames 200 --load L --channel fading``
+M8    ``throughput --seed 1 --frames 200 --load L --channel fading --sync-gain``
+M9    ``noise --seed 1 --frames 2000``
+====  ==================================================================================
+
+Results
+~~~~~~~
+
+==========================================  ============  ==================================  ======  ====
+figure                                      target        result                              status  run
+==========================================  ============  ==================================  ======  ====
+residual, AWGN, Es/N0 = 30 dB               ≤ −30 dB      mean −37.1 dB, 99th percentile      met     M1
+                                                          −32.6 dB (300 of 300 bursts)
+residual, fading, Es/N0 = 20 dB, s = 3      ≤ −15 dB      mean −11.7 dB, 99th percentile      missed  M2
+                                                          −6.6 dB (300 of 300 bursts)
+same, sync word in its own segments         ≤ −15 dB      mean −19.1 dB, 99th percentile      see     M3
+                                                          −14.8 dB                            below
+two bursts in one slot, 15 dB apart         ≥ 99%         319 of 320 slots (99.7%)            met     M4
+same, within 0.25 symbol and 0.03·Rs        ≥ 99%         320 of 320 slots (100%)             met     M5
+throughput ratio, AWGN, load 0.3            ≥ 90%         0.2694 against 0.2700, 99.8%        met     M6
+throughput ratio, AWGN, load 0.5            ≥ 90%         0.3991 against 0.3991, 100.0%       met     M6
+throughput ratio, AWGN, load 0.7            ≥ 90%         0.4394 against 0.4397, 99.9%        met     M6
+throughput ratio, fading, load 0.3          ≥ 90%         0.2587 against 0.2709, 95.5%        met     M7
+throughput ratio, fading, load 0.5          ≥ 90%         0.3469 against 0.3953, 87.7%        missed  M7
+throughput ratio, fading, load 0.7          ≥ 90%         0.3578 against 0.4366, 82.0%        missed  M7
+false candidates, noise alone               ≤ 1e-2/slot   9 in 32,000 slots, 2.8e-4           met     M9
+false deliveries, noise alone               ≤ 1e-5/slot   none in 32,000 slots                not     M9
+                                                                                              shown
+==========================================  ============  ==================================  ======  ====
+
+Throughput is given as distinct bursts delivered per slot by the receiver
+and by the receiver with perfect cancellation. The draws sent 931, 1,542
+and 2,178 bursts in the 3,200 slots of the loads 0.3, 0.5 and 0.7. Neither
+receiver delivered a burst that was not sent. On AWGN with equal power two
+bursts that share both their slots cannot be resolved by either receiver,
+which is why the two figures nearly agree there.
+
+None in 32,000 slots bounds the false deliveries only to about 1e-4 a slot,
+so the run cannot show the target of 1e-5. Each false candidate must also
+pass the CRC (2^-16) and the header check (about 0.03 for random bits with
+two replicas in 16 slots), so at 2.8e-4 candidates a slot we expect about
+1e-10 false deliveries a slot. That figure is a calculation, not a
+measurement.
+
+The fixed-point target (within 0.3 dB of floating point at a packet error
+rate of 1e-2) and the worst-case load target belong to the bit-exact model
+and the design, and were not run here.
+
+Re-estimation
+~~~~~~~~~~~~~
+
+CAN re-estimates timing and offset in two passes over the means T_j of the
+whole 8-symbol payload segments, with the known symbols removed, taken at the
+symbol instants and a quarter symbol early (E_j) and late (L_j). The timing
+step is Re Σ conj(T_j)·(L_j − E_j) over the summed power of the T_j,
+divided by the early-late slope of a unit symbol (−2.2128 a symbol of timing
+error) and limited to a quarter symbol. The offset step is the angle of Σ T_j·conj(T_(j−D)) over
+2π·8·D, with D = 1 in the first pass and, in the second, D the largest power
+of two not above J/2, where J is the number of whole segments. The first
+pass keeps the step unambiguous for the detector's offset error, and the
+second measures the slope over up to half the payload with every segment.
+The power of two turns the division by 8·D into a shift in the design. At
+J = 10 it gives D = 4. With D = J/2 = 5 run M4 delivered all 320 slots, and
+with D = 4 it delivers 319, still above the target.
+
+A variant whose second pass takes adjacent segments of 2^min(s, 5, log2 N − 1)
+symbols (``--adjacent``, two segments of 32 symbols here) misses the
+two-burst target. It delivers both bursts in 315 of 320 slots (98.4%) and in
+the close case in 307 of 320 (95.9%), where the rule above delivers 319 and
+320 (``collision --seed 1 --frames 20 --adjacent``, with and without
+``--close``). Its offset step rests on one product of two segment means, so
+the weaker burst enters it with little averaging, and the phase error it
+leaves across the stronger burst is enough to lose the weaker one.
+
+Residual under fading
+~~~~~~~~~~~~~~~~~~~~~
+
+The receiver as planned holds the first payload segment's gain over the sync
+word. Under fading the channel moves during the 32 symbols of the word, and
+of the mean residual of −11.7 dB, −12.4 dB lies up to the end of the sync
+word and −20.4 dB after it. Timing and offset are not the cause (0.0062
+symbol rms of timing error).
+
+We tried two changes of the segment rule. Extrapolating the first two
+segment gains linearly back over the sync word, a change that was not kept
+in the model, made the mean residual worse (−3.1 dB on 150 bursts). Giving the
+sync word gain segments of its own, 2^s symbols from its first symbol
+(``--sync-gain``), brings the mean to −19.1 dB (run M3), which meets the
+target as a mean, while the 99th percentile is −14.8 dB. That rule puts the
+sync word back into the estimate, which the plan removed for the two-burst
+case with nearly equal timing. With it the close case of run M5 falls from
+100% to 81.3% (``collision --seed 1 --frames 20 --close --sync-gain``), so
+we keep the planned rule in the receiver and report the target as missed.
+Giving the sync word its own segments only when 2^s is shorter than the word
+would leave run M5 as it is, because that run uses s = 7, but it changes the
+plan and is left to its owners.
+
+Throughput under fading
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The loss under fading comes from the twin's cancellation. The twin's gain
+track is estimated from 8-symbol segments in a slot where another burst of
+about the same power is still present, and what it leaves behind stops that
+other burst from decoding. Two diagnostic runs at load 0.7 take one replica
+from the true channel and estimate the other (``--true-replica own`` and
+``--true-replica twin`` added to run M7). The other rows add
+``--sync-gain``, ``--twin-segment 5`` and ``--passes 8``, and each ratio is
+taken against the perfect receiver of its own run.
+
+==========================================  ==========  ===============
+receiver, fading, load 0.7, 200 frames      throughput  ratio
+==========================================  ==========  ===============
+as planned                                  0.3578      82.0%
+own replica from the true channel           0.3591      82.2%
+twin replica from the true channel          0.4350      99.6%
+sync word in its own segments               0.3638      83.3%
+twin gain track with s = 5                  0.3497      80.1%
+I_MAX = 8                                   0.3578      81.9%
+perfect cancellation                        0.4366      100%
+==========================================  ==========  ===============
+
+With the sync word in its own segments the loads 0.3 and 0.5 give 96.3% and
+89.1% (run M8). No change of segments or passes within the plan reached 90%
+at loads 0.5 and 0.7, so these two points are missed. Longer twin segments
+lose more than they gain because the channel moves, and more passes find
+nothing new because each replica is cancelled at most once and the twin's
+error stays in the slot.
