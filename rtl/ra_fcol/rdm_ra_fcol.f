@@ -1,0 +1,2 @@
+rtl/ra_fcol/rdm_ra_fcol_drop.sv
+rtl/ra_fcol/rdm_ra_fcol.sv
