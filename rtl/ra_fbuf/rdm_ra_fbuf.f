@@ -1,0 +1,1 @@
+rtl/ra_fbuf/rdm_ra_fbuf.sv
