@@ -1,0 +1,1 @@
+rtl/ra_seq/rdm_ra_seq.sv
