@@ -1,0 +1,45 @@
+// Binds the burst demodulator and front end checkers.
+bind rdm_ra_dem rdm_ra_dem_chk u_rdm_ra_dem_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cmd_valid   (cmd.valid),
+    .cmd_ready   (cmd.ready),
+    .cmd_done    (cmd.done),
+    .cmd_car     (cmd.car),
+    .cmd_cand    (cmd.cand),
+    .cmd_sync_len(cmd.cfg.sync_len),
+    .cmd_rows    (cmd.cfg.rows),
+    .cmd_cols    (cmd.cfg.cols),
+    .dec_valid   (dec.valid),
+    .dec_ready   (dec.ready),
+    .dec_hdr     (dec.hdr),
+    .dec_job     (dec.job),
+    .dec_half    (dec.half),
+    .dec_rows    (dec.rows),
+    .dec_cols    (dec.cols),
+    .dec_cause   (dec.cause),
+    .dil_en      (dil.en),
+    .dil_half    (dil.half),
+    .dil_row     (dil.row),
+    .dil_col     (dil.col),
+    .dil_we      (dil_we),
+    .dil_wr_addr (dil_wr_addr),
+    .fs_rd_en    (fs.rd_en),
+    .fs_wr_en    (fs.wr_en)
+);
+
+bind rdm_ra_front rdm_ra_front_chk u_rdm_ra_front_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .req_valid (req_valid),
+    .req_ready (req_ready),
+    .req_pos   (req_pos),
+    .req_freq  (req_freq),
+    .req_first (req_first),
+    .req_count (req_count),
+    .fs_rd_en  (fs_rd_en),
+    .fs_rd_addr(fs_rd_addr),
+    .out_valid (out_valid),
+    .out_index (out_index),
+    .done      (done)
+);
