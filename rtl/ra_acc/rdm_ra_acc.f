@@ -1,0 +1,1 @@
+rtl/ra_acc/rdm_ra_acc.sv

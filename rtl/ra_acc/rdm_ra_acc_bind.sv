@@ -1,0 +1,36 @@
+// Binds the acceptor checker into every rdm_ra_acc instance.
+bind rdm_ra_acc rdm_ra_acc_chk #(
+    .NUM_CAR(NUM_CAR),
+    .RC_W   (RC_W),
+    .ITEM_W (ITEM_CNT_W)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .dec_valid   (dec.valid),
+    .dec_ready   (dec.ready),
+    .dec_item    (dec.item),
+    .out_valid   (out.valid),
+    .out_ready   (out.ready),
+    .out_hdr     (out.hdr),
+    .out_item    (out.item),
+    .out_bits    (out.bits),
+    .out_fade    (out.fade),
+    .out_mismatch(out.mismatch),
+    .out_cause   (out.cause),
+    .start       (acc.start),
+    .frame_start (acc.frame_start),
+    .result      (acc.result),
+    .outcome     (acc.outcome),
+    .twin_valid  (acc.twin_valid),
+    .twin_slot   (acc.twin_slot),
+    .evt_valid   (evt.accept_valid),
+    .evt_car     (evt.accept_car),
+    .evt_outcome (evt.accept_outcome),
+    .idle        (state == A_IDLE),
+    .replaying   (state == A_REPLAY),
+    .car         (car),
+    .slot        (slot),
+    .rc          (rc),
+    .items       (items),
+    .table_count (table_count)
+);
