@@ -1,0 +1,193 @@
+// Assertions bound to the random-access control unit.
+module rdm_ra_ctrl_chk #(
+    parameter  int unsigned NUM_CAR    = 4,
+    parameter  int unsigned POOL_PAGES = 128,
+    localparam int unsigned IDX_W      = (NUM_CAR > 1) ? $clog2(NUM_CAR) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pready,
+    input logic pslverr,
+    input logic [31:0] prdata,
+    input logic irq,
+    input logic [rdm_ra_pkg::RA_IRQ_W-1:0] irq_status,
+    input logic [rdm_ra_pkg::RA_IRQ_W-1:0] irq_enable,
+    input logic coef_req,
+    input logic coef_ack,
+    input rdm_ra_ctrl_pkg::ra_apply_state_e state[NUM_CAR],
+    input rdm_ra_pkg::ra_cfg_t active[NUM_CAR],
+    input rdm_ra_pkg::ra_cfg_t shadow[NUM_CAR],
+    input logic [NUM_CAR-1:0] collecting,
+    input logic [NUM_CAR-1:0] busy,
+    input logic [NUM_CAR-1:0] retune,
+    input logic [NUM_CAR-1:0] flush,  // to the collector and the sequencer
+    input logic [NUM_CAR-1:0] inject_due,
+    input logic inject_valid,
+    input logic [rdm_pkg::CH_W-1:0] inject_ch,
+    input logic sample_valid,
+    input logic mark_valid,
+    input logic [rdm_ra_ctrl_pkg::PAGE_CNT_W-1:0] in_force[NUM_CAR],
+    input logic misorder,
+    input logic retire_valid,
+    input logic frame_valid,
+    input logic [rdm_ra_pkg::CAR_W-1:0] frame_car,
+    input logic drop_valid,
+    input logic [rdm_ra_pkg::CAR_W-1:0] drop_car,
+    input logic accept_valid,
+    input logic [rdm_ra_pkg::CAR_W-1:0] accept_car,
+    input logic cancel_valid,
+    input logic [rdm_ra_pkg::CAR_W-1:0] cancel_car,
+    input logic cmd_valid,
+    input logic [IDX_W-1:0] cmd_car
+);
+
+  import rdm_pkg::*;
+  import rdm_ra_pkg::*;
+  import rdm_ra_ctrl_pkg::*;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB
+  a_ready_in_access :
+  assert property (pready |-> psel && penable)
+  else $error("rdm_ra_ctrl: PREADY outside an access phase");
+
+  a_wait_bound :
+  assert property (psel && penable && !pready |-> ##[1:80] pready)
+  else $error("rdm_ra_ctrl: access waited more than 80 cycles");
+
+  a_response_known :
+  assert property (pready |-> !$isunknown({pslverr, prdata}))
+  else $error("rdm_ra_ctrl: unknown read data or error at PREADY");
+
+  a_coef_held :
+  assert property (coef_req && !coef_ack |=> coef_req)
+  else $error("rdm_ra_ctrl: coefficient request dropped before its acknowledge");
+
+  // PER CARRIER
+  for (genvar car = 0; car < NUM_CAR; car++) begin : g_car
+    ra_apply_state_e car_state;
+    ra_cfg_t         active_set;
+    ra_cfg_t         shadow_set;
+
+    assign car_state = state[car];
+
+    // Registered copies stand in for $past, which Verilator misreads on these array elements.
+    ra_apply_state_e prev_state;
+    ra_cfg_t         prev_active;
+    ra_cfg_t         prev_shadow;
+    logic            prev_collecting;
+    logic            prev_due;
+    logic            prev_busy;
+
+    always_ff @(posedge clk) begin
+      prev_state      <= car_state;
+      prev_active     <= active_set;
+      prev_shadow     <= shadow_set;
+      prev_collecting <= collecting[car];
+      prev_due        <= inject_due[car];
+      prev_busy       <= busy[car];
+    end
+    assign active_set = active[car];
+    assign shadow_set = shadow[car];
+
+    a_state_known :
+    assert property (car_state inside {RAP_IDLE, RAP_PENDING, RAP_DRAINING})
+    else $error("rdm_ra_ctrl: carrier %0d in an unknown apply state", car);
+
+    // The collector takes its snapshot at a frame's first sample and holds cfg for the frame.
+    a_cfg_between_frames :
+    assert property (active_set != prev_active |-> !prev_collecting)
+    else $error("rdm_ra_ctrl: carrier %0d set changed while a frame was collected", car);
+
+    a_cfg_from_pending :
+    assert property (active_set != prev_active |-> prev_state == RAP_PENDING)
+    else $error("rdm_ra_ctrl: carrier %0d set changed outside an apply", car);
+
+    a_retune_with_apply :
+    assert property (retune[car] |-> active_set != prev_active)
+    else $error("rdm_ra_ctrl: carrier %0d retune without a new set", car);
+
+    a_shadow_held :
+    assert property (car_state == RAP_PENDING && prev_state == RAP_PENDING |-> shadow_set == prev_shadow)
+    else $error("rdm_ra_ctrl: carrier %0d shadow set changed while pending", car);
+
+    a_flush_one_cycle :
+    assert property (flush[car] |=> !flush[car])
+    else $error("rdm_ra_ctrl: carrier %0d flush longer than one cycle", car);
+
+    a_flush_pending :
+    assert property (flush[car] |-> car_state == RAP_PENDING)
+    else $error("rdm_ra_ctrl: carrier %0d flush outside PENDING", car);
+
+    a_due_after_apply :
+    assert property (inject_due[car] |-> car_state != RAP_IDLE)
+    else $error("rdm_ra_ctrl: carrier %0d marker due while IDLE", car);
+
+    // The channelizer reads the new fields in the marker slot.
+    a_pend_stable :
+    assert property (inject_due[car] && prev_due |-> active_set == prev_active)
+    else $error("rdm_ra_ctrl: carrier %0d channelizer fields changed with a marker due", car);
+
+    a_idle_after_drain :
+    assert property (car_state == RAP_IDLE && prev_state == RAP_DRAINING |-> !prev_busy)
+    else $error("rdm_ra_ctrl: carrier %0d left DRAINING with a frame in SIC", car);
+
+    a_in_force :
+    assert property (in_force[car] >= (active[car].enable ? PAGE_CNT_W'(active[car].quota) : '0))
+    else $error("rdm_ra_ctrl: carrier %0d quota in force below its active quota", car);
+  end
+
+  // POOL
+  logic [PAGE_CNT_W+2:0] force_sum;
+
+  always_comb begin
+    force_sum = '0;
+    for (int car = 0; car < NUM_CAR; car++) begin
+      force_sum = force_sum + (PAGE_CNT_W + 3)'(in_force[car]);
+    end
+  end
+
+  a_pool_fits :
+  assert property (32'(force_sum) <= POOL_PAGES)
+  else $error("rdm_ra_ctrl: quotas in force exceed the pool");
+
+  // COMMANDS
+  a_commit_only_idle :
+  assert property (cmd_valid |-> 32'(cmd_car) < NUM_CAR)
+  else $error("rdm_ra_ctrl: command for carrier %0d", cmd_car);
+
+  // MARKERS AND EVENTS
+  a_inject_due :
+  assert property (inject_valid |-> 32'(inject_ch) < NUM_CAR && inject_due[inject_ch[IDX_W-1:0]])
+  else $error("rdm_ra_ctrl: marker of channel %0d issued without an injection due", inject_ch);
+
+  a_no_misorder :
+  assert property (!misorder)
+  else $error("rdm_ra_ctrl: marker slot out of order");
+
+  a_no_retire :
+  assert property (!retire_valid)
+  else $error("rdm_ra_ctrl: an APPLY marker reached the output unit");
+
+  a_mark_accepted :
+  assert property (mark_valid |-> sample_valid)
+  else $error("rdm_ra_ctrl: frame mark without an accepted sample");
+
+  a_event_carrier :
+  assert property ((frame_valid -> 32'(frame_car) < NUM_CAR) && (drop_valid -> 32'(drop_car) < NUM_CAR) &&
+                   (accept_valid -> 32'(accept_car) < NUM_CAR) &&
+                   (cancel_valid -> 32'(cancel_car) < NUM_CAR))
+  else $error("rdm_ra_ctrl: event of a carrier at or above NUM_CAR");
+
+  // INTERRUPT
+  a_irq_level :
+  assert property (irq == ((irq_status & irq_enable) != '0))
+  else $error("rdm_ra_ctrl: irq does not follow IRQ_STATUS and IRQ_ENABLE");
+
+endmodule
