@@ -9,7 +9,7 @@ SUMMARY := python3 dv/bin/summary.py
 include syn/pdk.mk
 include tools/tools.mk
 
-.PHONY: all lint format test elab synth mutants mutants-ci clean FORCE
+.PHONY: all lint format test elab synth synth-ra mutants mutants-ci clean FORCE
 all: lint test elab
 
 # DESIGN
@@ -43,7 +43,7 @@ item_par_ram2p_macro  := DEPTH=300 WIDTH=40 OUT_REG=1
 
 ifneq ($(TOP_F),)
 ITEMS += $(addprefix top_,$(BUILDS))
-$(foreach b,$(BUILDS),$(eval item_top_top_$(b) := rdm_top)$(eval item_par_top_$(b) := $(PARAMS_$(b)))$(eval item_f_top_$(b) := $(TOP_F))$(eval item_chk_top_$(b) := $(filter-out $(CHECKERS_F),$(wildcard rtl/*/rdm_*_chk.f))))
+$(foreach b,$(BUILDS),$(eval item_top_top_$(b) := rdm_top)$(eval item_par_top_$(b) := $(PARAMS_$(b)))$(eval item_f_top_$(b) := $(TOP_F))$(eval item_chk_top_$(b) := $(filter-out $(CHECKERS_F) rtl/ra_%,$(wildcard rtl/*/rdm_*_chk.f))))
 MISSING :=
 else
 PRESENT := $(foreach u,$(UNITS),$(if $(call unit_f,$(u)),$(u)))
@@ -51,6 +51,13 @@ MISSING := $(filter-out $(PRESENT),$(UNITS)) top
 ITEMS   += $(foreach u,$(PRESENT),$(foreach b,$(BUILDS),$(u)_$(b)))
 $(foreach u,$(PRESENT),$(foreach b,$(BUILDS),$(eval item_top_$(u)_$(b) := rdm_$(u))$(eval item_par_$(u)_$(b) := $(filter NUM_CH=%,$(PARAMS_$(b))))$(eval item_f_$(u)_$(b) := $(call unit_f,$(u)))$(eval item_chk_$(u)_$(b) := $(wildcard rtl/$(u)/rdm_$(u)_chk.f))$(eval item_alone_$(u)_$(b) := 1)))
 endif
+
+# The random-access demodulator is checked as whole builds.
+RA_TOP_F          := rtl/common/rdm_ra_common.f rtl/ra_top/rdm_ra_top.f
+RA_PARAMS_large   := NUM_CAR=4 POOL_WORDS=2048 RA_BANKS=4
+RA_PARAMS_small   := NUM_CAR=1 POOL_WORDS=512 RA_BANKS=2
+ITEMS             += $(addprefix ra_top_,$(BUILDS))
+$(foreach b,$(BUILDS),$(eval item_top_ra_top_$(b) := rdm_ra_top)$(eval item_par_ra_top_$(b) := $(RA_PARAMS_$(b)))$(eval item_f_ra_top_$(b) := $(RA_TOP_F))$(eval item_chk_ra_top_$(b) := $(wildcard rtl/ra_*/rdm_ra_*_chk.f) formal/rdm_ra_sic_chk.f))
 
 $(RESULTS)/%.missing.result: FORCE
 	@mkdir -p $(@D)
@@ -118,14 +125,35 @@ runs      = $(call seeds,$(1)) $(call cases,$(1))
 run_seed  = $(if $(filter $(2),$(call cases,$(1))),1,$(2))
 run_case  = $(if $(filter $(2),$(call cases,$(1))),+case=$(2))
 
+# COVERAGE
+# make coverage merges the counts that the runs of make test write, and runs no simulation of its
+# own. Every Verilator run of a unit bench counts. Of the top-level runs, those in COV_TOP_RUNS
+# (result names) take an instrumented build and the others a plain one, because the counting
+# doubles the run time of the top level. The reset cases and the base run of one soak seed per
+# build (small seed 6 has a reset) join the top_* and review_* cases. The touch runs and the other
+# soak seeds added no line or branch when they were measured, and the reconfiguration, counter,
+# queue and target cases run plain. COVERAGE= builds and runs everything plain.
+COVERAGE     ?= yes
+COV_FLAGS    := --coverage-line --coverage-user
+COV_TOP_RUNS := top_% review_% resets_% stress_ci_large_s1_base stress_ci_small_s6_base
+
 VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                      --x-assign unique --x-initial unique -O2 $(VERILATOR_COVERAGE)
+                      --x-assign unique --x-initial unique -O2 $(if $(COVERAGE),$(COV_FLAGS))
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 # The benches draw their stimulus from +seed= (the decoder bench from +SEED=).
 BENCH_SEED_FLAGS    = +seed=$(1) +SEED=$(1)
+bench_counts        = $(BUILD)/test/$(1)/coverage_$(2).dat
+
+# A build is redone when its options change, so that a plain and an instrumented binary are
+# never taken for each other. $(1) options
+options_file = mkdir -p $(@D) && { echo '$(subst ',,$(strip $(1)))' | cmp -s - $@ || \
+               echo '$(subst ',,$(strip $(1)))' > $@; }
 
 define build_rules
-$(BUILD)/test/$(1)/verilator.stamp: $(SOURCES)
+$(BUILD)/test/$(1)/options.txt: FORCE
+	@$$(call options_file,$(VERILATOR_TB_FLAGS))
+
+$(BUILD)/test/$(1)/verilator.stamp: $(SOURCES) $(BUILD)/test/$(1)/options.txt
 	@mkdir -p $$(@D)
 	@if verilator $(VERILATOR_TB_FLAGS) -f dv/tb/$(1)/files.f --top-module tb_$(1) \
 	    -Mdir $$(@D)/obj -j 2 > $$(@D)/verilator_build.log 2>&1; then echo ok > $$@; \
@@ -136,7 +164,10 @@ $(foreach t,$(TESTS),$(eval $(call build_rules,$(t))))
 define test_rules
 $(RESULTS)/test/$(1)/verilator.$(2).result: $(BUILD)/test/$(1)/verilator.stamp FORCE
 	@$(CHECK) $$@ test/$(1)/verilator/$(2) $(call timeout,$(1)) "TEST PASSED" -- sh -c \
-	  'grep -qx ok $$< && exec $(BUILD)/test/$(1)/obj/Vtb_$(1) $(call VERILATOR_RUN_FLAGS,$(call run_seed,$(1),$(2))) $(call BENCH_SEED_FLAGS,$(call run_seed,$(1),$(2))) $(call run_case,$(1),$(2)) $(call cfg,$(1),plusargs) $(call cfg,$(1),plusargs_$(2))'
+	  'rm -f $(call bench_counts,$(1),$(2)) && grep -qx ok $$< && exec $(BUILD)/test/$(1)/obj/Vtb_$(1) \
+	   $(call VERILATOR_RUN_FLAGS,$(call run_seed,$(1),$(2))) $(call BENCH_SEED_FLAGS,$(call run_seed,$(1),$(2))) \
+	   $(call run_case,$(1),$(2)) $(call cfg,$(1),plusargs) $(call cfg,$(1),plusargs_$(2)) \
+	   $(if $(COVERAGE),+verilator+coverage+file+$(call bench_counts,$(1),$(2)))'
 $(RESULTS)/test/$(1)/sim.$(2).result: FORCE
 	@$(CHECK) $$@ test/$(1)/sim/$(2) $(call timeout,$(1)) "TEST PASSED" -- \
 	  $(call sim_run,dv/tb/$(1)/files.f,tb_$(1),$(call run_seed,$(1),$(2)),$(or $(call cfg,$(1),dut),rdm_$(1)),$(call BENCH_SEED_FLAGS,$(call run_seed,$(1),$(2))) $(call run_case,$(1),$(2)) $(call cfg,$(1),plusargs) $(call cfg,$(1),plusargs_$(2)))
@@ -160,6 +191,7 @@ $(RESULTS)/test/model.result: FORCE
 UNIT_RESULTS := $(TEST_RESULTS)
 -include dv/top/top.mk
 -include $(filter-out dv/top/top.mk,$(sort $(wildcard dv/top/*.mk)))
+-include $(sort $(wildcard dv/ra_top/*.mk))
 include formal/formal.mk
 ifneq ($(origin TESTS),file)
 TEST_RESULTS := $(UNIT_RESULTS)
@@ -181,6 +213,17 @@ synth:
 	@cat $(SYNTH_DIR)/slack.rpt $(SYNTH_DIR)/macros.rpt
 	@grep -m1 ' cells$$' $(SYNTH_DIR)/cells.rpt
 	@awk '/^worst slack/ { if ($$3 < 0) { print "synth: setup slack is negative"; exit 1 } }' $(SYNTH_DIR)/slack.rpt
+
+# The random-access demodulator's large build, with the same clock and port budgets.
+SYNTH_RA_DIR := $(BUILD)/synth_ra
+synth-ra:
+	@mkdir -p $(SYNTH_RA_DIR)
+	$(call synth_run,rdm_ra_top,$(RA_PARAMS_large),$(COMMON_F) $(RA_TOP_F),syn/rdm_top.sdc,$(SYNTH_RA_DIR)) \
+	  > $(SYNTH_RA_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_RA_DIR)/synth.log; exit 1; }
+	@grep RM_IHPSG13 $(SYNTH_RA_DIR)/cells.rpt > $(SYNTH_RA_DIR)/macros.rpt || true
+	@cat $(SYNTH_RA_DIR)/slack.rpt $(SYNTH_RA_DIR)/macros.rpt
+	@grep -m1 ' cells$$' $(SYNTH_RA_DIR)/cells.rpt
+	@awk '/^worst slack/ { if ($$3 < 0) { print "synth-ra: setup slack is negative"; exit 1 } }' $(SYNTH_RA_DIR)/slack.rpt
 
 include syn/pnr.mk
 
