@@ -1,0 +1,38 @@
+// Binds the frame and progress checker into every rdm_ra_seq instance.
+bind rdm_ra_seq rdm_ra_sic_chk #(
+    .NUM_CAR(NUM_CAR),
+    .IF_CAR (IF_CAR)
+) u_sic_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .done         (frame.done[NUM_CAR-1:0]),
+    .done_bank    (frame.done_bank[NUM_CAR-1:0]),
+    .done_number  (frame.done_number),
+    .done_cfg     (frame.done_cfg),
+    .release_bank (frame.release_bank),
+    .release_which(frame.release_which[NUM_CAR-1:0]),
+    .frame_valid  (ctl.frame_valid),
+    .frame_car    (ctl.frame_car),
+    .frame_number (ctl.frame_number),
+    .frame_status (ctl.frame_status),
+    .sel_car      (sel.car),
+    .sel_bank     (sel.bank),
+    .visit_valid  (visit.valid),
+    .visit_ready  (visit.ready),
+    .visit_done   (visit.done),
+    .dem_valid    (dem.valid),
+    .dem_ready    (dem.ready),
+    .dem_done     (dem.done),
+    .acc_result   (acc.result),
+    .can_valid    (can.valid),
+    .can_ready    (can.ready),
+    .can_done     (can.done),
+    .held         (held),
+    .active       (active),
+    .act_bank     (act_bank),
+    .act_start    (act_start),
+    .engine_idle  (state == E_PICK),
+    .turn_start   (state == E_LOAD),
+    .turn_car     (e_idx),
+    .turn_last    (state == E_END || (state == E_STEP_END && step_continue))
+);
