@@ -25,10 +25,12 @@ cat > "$work/$id.eqy" <<CFG
 [gold]
 read_slang $packages$extra $work/gold.sv --top $top
 prep -top $top
+memory_map
 
 [gate]
 read_slang $packages$extra $work/gate.sv --top $top
 prep -top $top
+memory_map
 
 [strategy sby]
 use sby
