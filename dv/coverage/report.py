@@ -78,6 +78,22 @@ def read_points(path):
         yield fields, int(match.group(2))
 
 
+def readable(files, problems):
+    """The files that hold at least one point and parse throughout; the others are problems."""
+    good = []
+    for name in files:
+        try:
+            points = sum(1 for _ in read_points(name))
+        except (SystemExit, ValueError) as error:
+            problems.append(f"cannot read counts {name}: {error}")
+            continue
+        if points:
+            good.append(name)
+        else:
+            problems.append(f"no points in counts {name}")
+    return good
+
+
 def merge(files, work, name):
     merged = Path(work) / f"{name}.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True,
@@ -136,7 +152,8 @@ def main():
     parser.add_argument("--builds", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--units", nargs="*", default=[])
-    parser.add_argument("--top", nargs=3, action="append", default=[], metavar=("BUILD", "FOLDER", "RUNS"))
+    parser.add_argument("--top", nargs="+", action="append", default=[],
+                        help="a build and the count files of its top-level runs")
     args = parser.parse_args()
 
     problems = []
@@ -145,17 +162,18 @@ def main():
     unit_files = [Path(name) for name in args.units]
     for missing in [name for name in unit_files if not name.exists()]:
         problems.append(f"missing unit bench counts {missing}")
-    unit_files = [name for name in unit_files if name.exists()]
+    unit_files = readable([name for name in unit_files if name.exists()], problems)
 
     report = ["Line and branch coverage of the RTL (make coverage)", ""]
     report.append(f"Target: {TARGET:.0f}% of lines and {TARGET:.0f}% of branches in each build.")
     report.append(f"Unit benches: {len(unit_files)} runs, merged into every build.")
     all_covers = {}
     with tempfile.TemporaryDirectory() as work:
-        for build, folder, runs in args.top:
-            top_files = sorted(Path(folder).glob("coverage_*.dat"))
-            if len(top_files) != int(runs):
-                problems.append(f"{build}: {len(top_files)} top-level count files for {runs} runs")
+        for build, *names in args.top:
+            top_files = [Path(name) for name in names]
+            for missing in [name for name in top_files if not name.exists()]:
+                problems.append(f"{build}: missing top-level counts {missing}")
+            top_files = readable([name for name in top_files if name.exists()], problems)
             if not top_files and not unit_files:
                 problems.append(f"{build}: no counts at all")
                 continue
@@ -188,7 +206,7 @@ def main():
             report += ["", "Branches not taken:"]
             report += [f"  {file}:{line}" for file, line in holes] or ["  none"]
 
-    builds = [build for build, _, _ in args.top]
+    builds = [build for build, *_ in args.top]
     for build in args.builds.split():
         if build not in builds:
             problems.append(f"{build}: no section for this build")

@@ -12,18 +12,20 @@ $(RESETS_DIR)/%.stamp: dv/top/resets.py dv/top/counters.py dv/top/scenarios.py d
 	  else echo "generation failed, see $(@D)/$*.log" > $@; fi
 
 # The plan of each case is checked against the harness log, as for the counter cases.
-# $(1) case, $(2) build
+# $(1) case, $(2) build, $(3) build folder
 define resets_test_rules
-$(RESULTS)/test/resets_$(1)_$(2).result: $(TOP_DIR)/$(2)/build.stamp $(RESETS_DIR)/$(1).stamp FORCE
+$(RESULTS)/test/resets_$(1)_$(2).result: $(TOP_DIR)/$(3)/build.stamp $(RESETS_DIR)/$(1).stamp FORCE
 	@$(CHECK) $$@ test/resets_$(1)_$(2) 600 "TEST PASSED" -- sh -c \
-	  'grep -qx ok $(TOP_DIR)/$(2)/build.stamp && grep -qx ok $(RESETS_DIR)/$(1).stamp || exit 1; \
+	  'rm -f $(call top_counts,$(3),$(RESETS_DIR)/$(1)_$(2)); \
+	   grep -qx ok $(TOP_DIR)/$(3)/build.stamp && grep -qx ok $(RESETS_DIR)/$(1).stamp || exit 1; \
 	   dir=$(RESETS_DIR)/$(1)_$(2); rm -f $$$$dir/log.txt; \
-	   $(TOP_DIR)/$(2)/obj/Vrdm_top +case=$$$$dir +spacing=$$$$(cat $$$$dir/spacing_$(2).txt) \
+	   $(TOP_DIR)/$(3)/obj/Vrdm_top +case=$$$$dir +spacing=$$$$(cat $$$$dir/spacing_$(2).txt) \
 	     +ready=50 +seed=$(TOP_SEED) +log=$$$$dir/log.txt $$$$(cat $$$$dir/options.txt) \
 	     +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED); harness=$$$$?; \
 	   python3 dv/top/counters.py --check $$$$dir --log $$$$dir/log.txt && test $$$$harness -eq 0'
+counts_$(RESULTS)/test/resets_$(1)_$(2).result := $(call top_counts,$(3),$(RESETS_DIR)/$(1)_$(2))
 endef
-$(foreach b,$(BUILDS),$(foreach c,$(RESETS_CI),$(eval $(call resets_test_rules,$(c),$(b)))))
+$(foreach b,$(BUILDS),$(foreach c,$(RESETS_CI),$(eval $(call resets_test_rules,$(c),$(b),$(call top_variant,$(b),resets_$(c)_$(b))))))
 
 TEST_RESULTS += $(foreach b,$(BUILDS),$(foreach c,$(RESETS_CI),$(RESULTS)/test/resets_$(c)_$(b).result))
 

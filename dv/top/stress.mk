@@ -28,26 +28,37 @@ $(STRESS_DIR)/$(1)_$(2)_$(3).stamp: $(STRESS_GEN)
 	    --build $(2) --profile $(1) > $$(@D)/$(1)_$(2)_$(3).log 2>&1; then echo ok > $$@; \
 	  else echo "generation failed, see $$(@D)/$(1)_$(2)_$(3).log" > $$@; fi
 
-$(RESULTS)/test/stress_$(1)_$(2)_s$(3)_%.result: $(TOP_DIR)/$(2)/build.stamp $(STRESS_DIR)/$(1)_$(2)_$(3).stamp FORCE
-	@$(CHECK) $$@ test/stress_$(1)_$(2)_s$(3)_$$* $(4) "TEST PASSED" -- sh -c \
-	  'cat $(STRESS_DIR)/$(1)_$(2)_$(3).log; \
-	   grep -qx ok $(TOP_DIR)/$(2)/build.stamp && grep -qx ok $(STRESS_DIR)/$(1)_$(2)_$(3).stamp || exit 1; \
-	   dir=$(STRESS_DIR)/$(1)_$(2)_$(3)/$$*; rm -f $$$$dir.bursts $$$$dir.apb $$$$dir.out; \
-	   $(TOP_DIR)/$(2)/obj/Vrdm_top +case=$$$$dir +spacing=$$$$(cat $$$$dir/spacing.txt) +seed=$(3) \
-	     +dump=$$$$dir.bursts +log=$$$$dir.apb $$$$(cat $$$$dir/options.txt) \
-	     +verilator+rand+reset+2 +verilator+seed+$(3) > $$$$dir.out 2>&1; harness=$$$$?; \
-	   tail -40 $$$$dir.out; \
-	   python3 dv/top/stress.py check $$$$dir --dump $$$$dir.bursts --log $$$$dir.apb \
-	     --harness $$$$dir.out --status $$$$harness'
-
 $(RESULTS)/test/stress_$(1)_$(2)_s$(3)_same.result: $(RESULTS)/test/stress_$(1)_$(2)_s$(3)_base.result \
     $(RESULTS)/test/stress_$(1)_$(2)_s$(3)_touch.result FORCE
 	@$(CHECK) $$@ test/stress_$(1)_$(2)_s$(3)_same 60 "TEST PASSED" -- python3 dv/top/stress.py same \
 	  $(STRESS_DIR)/$(1)_$(2)_$(3)/base.bursts $(STRESS_DIR)/$(1)_$(2)_$(3)/touch.bursts \
 	  $(STRESS_DIR)/$(1)_$(2)_$(3)/base/watched.txt
 endef
+
+# $(1) profile, $(2) build, $(3) seed, $(4) time limit in seconds, $(5) run (base or touch),
+# $(6) build folder
+define stress_run_rules
+$(RESULTS)/test/stress_$(1)_$(2)_s$(3)_$(5).result: $(TOP_DIR)/$(6)/build.stamp $(STRESS_DIR)/$(1)_$(2)_$(3).stamp FORCE
+	@$(CHECK) $$@ test/stress_$(1)_$(2)_s$(3)_$(5) $(4) "TEST PASSED" -- sh -c \
+	  'rm -f $(call top_counts,$(6),$(STRESS_DIR)/$(1)_$(2)_$(3)/$(5)); \
+	   cat $(STRESS_DIR)/$(1)_$(2)_$(3).log; \
+	   grep -qx ok $(TOP_DIR)/$(6)/build.stamp && grep -qx ok $(STRESS_DIR)/$(1)_$(2)_$(3).stamp || exit 1; \
+	   dir=$(STRESS_DIR)/$(1)_$(2)_$(3)/$(5); rm -f $$$$dir.bursts $$$$dir.apb $$$$dir.out; \
+	   $(TOP_DIR)/$(6)/obj/Vrdm_top +case=$$$$dir +spacing=$$$$(cat $$$$dir/spacing.txt) +seed=$(3) \
+	     +dump=$$$$dir.bursts +log=$$$$dir.apb $$$$(cat $$$$dir/options.txt) \
+	     +verilator+rand+reset+2 +verilator+seed+$(3) > $$$$dir.out 2>&1; harness=$$$$?; \
+	   tail -40 $$$$dir.out; \
+	   python3 dv/top/stress.py check $$$$dir --dump $$$$dir.bursts --log $$$$dir.apb \
+	     --harness $$$$dir.out --status $$$$harness'
+counts_$(RESULTS)/test/stress_$(1)_$(2)_s$(3)_$(5).result := $(call top_counts,$(6),$(STRESS_DIR)/$(1)_$(2)_$(3)/$(5))
+endef
+
 $(foreach b,$(BUILDS),$(foreach s,$(STRESS_SEEDS_$(b)),$(eval $(call stress_rules,ci,$(b),$(s),600))))
 $(foreach b,$(BUILDS),$(foreach s,$(STRESS_LONG_SEEDS),$(eval $(call stress_rules,long,$(b),$(s),3600))))
+$(foreach b,$(BUILDS),$(foreach s,$(STRESS_SEEDS_$(b)),$(foreach r,base touch, \
+  $(eval $(call stress_run_rules,ci,$(b),$(s),600,$(r),$(call top_variant,$(b),stress_ci_$(b)_s$(s)_$(r)))))))
+$(foreach b,$(BUILDS),$(foreach s,$(STRESS_LONG_SEEDS),$(foreach r,base touch, \
+  $(eval $(call stress_run_rules,long,$(b),$(s),3600,$(r),$(b))))))
 
 stress_results = $(foreach b,$(BUILDS),$(foreach s,$(2),$(foreach r,base touch same,$(RESULTS)/test/stress_$(1)_$(b)_s$(s)_$(r).result)))
 STRESS_RESULTS      := $(foreach b,$(BUILDS),$(foreach s,$(STRESS_SEEDS_$(b)),$(foreach r,base touch same,$(RESULTS)/test/stress_ci_$(b)_s$(s)_$(r).result)))
