@@ -371,3 +371,105 @@ Each failed in both models before its fix.
        right. The design met the rule unchanged.
      - ``review_fade_sync`` in both builds; fades from each of the 16 sync
        symbols on 10 seeds in the bit-exact model
+
+Random-access demodulator
+-------------------------
+
+The plan of the random-access demodulator was reviewed in the same way
+before its RTL, by a reviewer who had the requirements, its plan and the
+demodulator's plan for the reused units. The plan carries every fix below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - W1
+     - At 9,600 sym/s with N_S = 8 and L_S = 64 (32,768 input samples a
+       frame) and a frame offset of 300 input samples, the next mark came
+       300 samples before the frame ended and cut it, so every frame was
+       dropped as FRAME_SHORT.
+     - serious
+     - A mark only latches the start of the next frame. FRAME_SHORT is
+       taken only when the latched start falls before the end of the frame
+       in collection (specification, Frame collector).
+     - ``ra_top_long_offset``: an offset larger than the free part of the
+       mark period, every frame resolved, both builds; ``ra_top_frame_short``:
+       a mark period one stored sample and one input sample shorter than a
+       frame, FRAME_SHORT counted and no burst corrupted, both builds (a
+       period one input sample short cuts nothing, because frames start on
+       stored samples, 8·D input samples apart)
+   * - W2
+     - A burst deinterleaver of 128 words a half against the decoder's
+       {row, col} address of 4 bits each. With R = 14 and C = 8 rows 8 to 13
+       overwrote rows 0 to 5 and every CRC failed.
+     - serious
+     - Two halves of 256 words of the demodulator's deinterleaver word
+       (specification, Burst demodulator).
+     - ``ra_top_rows_16`` (R = 16) and ``ra_top_largest_block``
+       (R·C = 112), both builds, against the model and the sent bits
+   * - W3
+     - The canceller used the detector's timing and offset from the sync
+       word alone. With one burst 15 dB above another the timing error
+       reached 0.043 symbol, the stronger burst was left at −5 dB relative
+       to the weaker and the weaker was lost in 2 to 10% of slots. The sync
+       word, the same for every terminal, entered the gain estimate, and the
+       twin's narrow search could lock onto another burst's sync word.
+     - serious
+     - The canceller re-estimates timing and offset over the whole decoded
+       burst, estimates gain from payload symbols only and carries the first
+       segment's gain over the sync word. The twin takes the decoded copy's
+       timing and offset (specification, Canceller).
+     - The two-burst runs M4 and M5 of the test conditions (floating point,
+       both met); ``ra_top_strong_weak`` in both builds; ``ra_top_close_pair``
+       (within 0.25 symbol and 0.03·Rs), which fails on seed 1 and is a
+       known issue; the floating-point check of a twin slot with a stronger
+       burst 0.6 symbol away (``test_ra_float.py``)
+   * - W4
+     - A commit from N_S = 16, L_S = 128 (frame of 13.1 M cycles, bound
+       about 5 M) to N_S = 2, L_S = 64 (0.82 M cycles) admitted both sets,
+       and the last old frame held its bank while about six new frames were
+       dropped.
+     - serious
+     - Admission also refuses a commit for which the bound of the set still
+       in collection or in SIC exceeds the new frame period (specification,
+       Control, Admission).
+     - ``ra_top_apb_rules``: the commit at the limit and one over it, both
+       builds; ``ra_top_w4_transition`` (long run): the transition at the
+       largest admitted old bound, no frame dropped
+   * - W5
+     - The detector and demodulator read the pulse span outside the frame.
+       Slot 0's window wrapped to address 8,176, never written since reset,
+       and at a full frame slot 15's tail fed slot 0.
+     - serious
+     - Every read outside [0, N_S·L_S·4) gives zero, in the frame store's
+       SIC port and in the model.
+     - ``ra_top_edges_full`` and ``ra_top_edges_short``: bursts at δ = ±G in
+       the first and last slots from a random initial RAM state, both
+       builds; the detector and canceller testbenches with random words
+       outside the frame
+   * - W6
+     - The fading residual of −15 dB is reachable only with 8-symbol
+       segments (about −19.9 dB with true timing, −13.3 dB with 16).
+     - minor
+     - The target names s = 3.
+     - Run M2 of the test conditions. It misses the target (−11.7 dB in
+       floating point), because the first payload segment's gain carried
+       over the sync word leaves −12.3 dB there; listed as a known issue
+   * - W7
+     - A commit restarted the channelizer at the frame boundary, so a
+       slot-0 burst lay in the filters' fill transient.
+     - minor
+     - The channelizer gets a marker only when its own fields change, and
+       the first frame after such a change is dropped as RETUNE.
+     - ``ra_top_sic_commit``: a commit of SIC fields under traffic, no frame
+       lost; ``ra_top_retune``: RETUNE status and count, both builds
+   * - W8
+     - Header and CRC need R·C ≥ 18, and a slot of L_S = 32 holds no burst.
+     - minor
+     - L_S from 48; admission refuses R·C < 18 and L_sync + R·C + 2G > L_S.
+     - ``ra_top_apb_rules``: every admission refusal, both builds

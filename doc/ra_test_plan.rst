@@ -1,0 +1,258 @@
+Random-access demodulator test plan
+==================================
+
+The random-access demodulator is checked against one transaction-level model,
+written from its specification without reference to the RTL. The model is
+bit-exact per frame: it runs the channelizer of each carrier, cuts the
+carrier's output into frames as the frame collector does, and then runs the
+SIC steps of every collected frame in the sequencer's order, with the
+detector, front end, demodulator, decoder, acceptor and canceller at the
+specification's word widths. Its output is the packet stream of each carrier
+and the counters and last-frame registers after the run.
+
+Every top-level case is scored twice. The harness compares the design's
+packets with the model's, word for word, and the case generator compares the
+model's deliveries with the bursts that were sent. A case whose model run
+misses a burst that it must deliver, or delivers one that was never sent,
+fails at generation, so the top-level test fails with it.
+
+Model
+-----
+
+The model lives in the ``rdm_model.ra.fixed`` package, one module per unit.
+
+===============  ==============================================================
+module           contents
+===============  ==============================================================
+config           the carrier set (``ra_cfg_t``), shadow words and candidates
+fcol             frame marks, start stamps, numbering, storage shift, SHORT
+                 and RETUNE frames
+seq              slot order, passes and the frame status
+det              matched filter, differential correlation, candidates
+front            de-rotation, matched filter and cubic interpolation
+dem              soft symbols and the decoder's row order
+acc              CRC, header check, resolved table, info words and replay
+can              burst symbols, re-estimation, gain track, regeneration
+out              packets through the demodulator's output packing
+receiver         the SIC steps of one frame
+chain            channelizer and collector of a carrier, then every frame
+admit            host view of control: apply states, admission, bounds, pool
+                 sum, STATE and QUOTA words
+timeline         a carrier under a sequence of commits and flushes: markers,
+                 RETUNE, CUT and SHORT frames, frame numbers, the counters,
+                 LAST_FRAME and the interrupt causes
+vectors          expected values for the detector and canceller testbenches
+===============  ==============================================================
+
+The channelizer and the decoder are the demodulator's own models, imported
+unchanged. The model takes every bank back from the sequencer in time, so it
+never produces a DROPPED frame. The cases keep their sample spacing at or
+above the minimum that the specification gives for that (Minimum sample
+spacing), so the design must not drop one either. The one case below that
+minimum accepts any frame as dropped and checks only what stays certain.
+
+Host events are placed so that their outcome does not depend on cycle timing.
+A commit that changes a channelizer field is made between frames, where the
+apply and the injection sample are both the next input sample. Other commits
+may come inside a frame and apply at its end. The timeline model refuses an
+event within 32 input samples of a frame boundary. A flush that can meet a
+frame in SIC gives that frame one alternative per step it may end after
+(flushed after 0, 1, .. steps, flushed in its last step, or not flushed at
+all), and the harness keeps the alternatives that agree with every packet
+and register it sees.
+
+Model tests
+-----------
+
+The model tests run in ``make test`` with the other model self-checks.
+
+* Unit checks: burst symbols against the transmitter model, the rotation by
+  a phase index, the vectoring CORDIC, the acceptor's outcome order and
+  header rules, the full resolved table, the packet layout, the collector's
+  RETUNE, SHORT and numbering rules and its storage rounding, and the slot
+  order with revisits and the I_MAX cap.
+* Control checks: the bound and spacing examples of the specification, the
+  W4 refusal by the active bound, every geometry rule alone, and the largest
+  admitted I_MAX of the worst load.
+* Timeline checks: one commit agrees with the chain model, a commit of
+  SIC-only fields loses no frame while a bank change drops one as RETUNE, a
+  commit inside a frame waits for its end, a flush cuts the frame in
+  collection and offers every step of the frame in SIC, and a disabled
+  carrier holds its frame number at zero.
+* Receiver checks on stored frames: a clean lone burst is delivered once,
+  both replicas are cancelled and the residual is below −25 dB of the burst;
+  a collision 10 dB apart delivers both bursts, the stronger first; twin
+  cancellation frees a burst that collided in both its slots; noise alone
+  delivers nothing in one pass; a flush ends SIC after the current step.
+* A lone burst through the channelizer and collector, from the 614.4 kS/s
+  input to the packet, with the RETUNE frame and the counters.
+* The canceller vectors agree with the detector and only touch their spans.
+
+Top-level cases
+---------------
+
+Every case commits its carriers before the first sample. The first mark
+therefore starts the frame that the enabling commit drops as RETUNE, and the
+traffic is in the frames that follow. The closing register reads after the
+drain check every counter of each carrier, LAST_FRAME, LAST_COUNTS, STATE,
+QUOTA, BOUND, IRQ_STATUS, SAMPLE_COUNT and OVERRUN_COUNT. TREADY is random at
+50%, and the design starts from random flop and RAM contents.
+
+=============  ======  ===========================================================
+case           builds  stimulus and what it checks
+=============  ======  ===========================================================
+lone_2400      both    one burst at 2,400 sym/s, one replica
+lone_4800      both    one burst at 4,800 sym/s, one replica
+lone_9600      both    one burst at 9,600 sym/s, two replicas, the twin cancelled
+strong_weak    both    two bursts of one replica in one slot, the stronger 15 dB
+                       above, Eb/N0 of the weaker 14 dB; both delivered
+twin_frees     both    a burst collides in both its slots and is freed by the
+                       twins of two bursts decoded in clean slots (review W3)
+close_pair     both    two bursts 0.2 symbol and 0.025·Rs apart, 15 dB between
+                       them; both delivered (review W3)
+noise          both    eight slots of noise alone; no packet, no candidate
+edges_full     both    N_S·L_S = 2,048, bursts at δ = −G in slot 0 and at δ = +G
+                       in slot 15 with their twins (review W5)
+edges_short    both    the same at N_S = 4, L_S = 64 (review W5)
+rows_16        both    R = 16, C = 4 (review W2)
+largest_block  both    R = 14, C = 8, the largest block of a 128-symbol slot
+                       (review W2)
+long_offset    both    three frames with O larger than the free part of the mark
+                       period; every frame resolved (review W1)
+all_carriers   large   four carriers at three rates at once
+=============  ======  ===========================================================
+
+Cases are written by ``dv/ra_top/cases.py`` into the build folder and run by
+the harness ``dv/ra_top/harness.cpp`` with the rules of
+``dv/ra_top/ra_top.mk``. A case folder holds the input with its marks, one APB
+program per build, the expected packets of each carrier, the sample spacing
+of each build and the drain time. ``truth.txt`` lists the bursts sent and the
+model's frame outcomes.
+
+
+Host-driven cases
+-----------------
+
+These cases are written by ``dv/ra_top/host.py`` and listed in
+``dv/ra_top/ra_top_host.mk``. Each one drives registers at given input
+samples and reads counters, LAST_FRAME, LAST_COUNTS, STATE, QUOTA, BOUND,
+PAGES_USED and IRQ_STATUS against the model, during the run where the model
+can state them and after the drain. Besides the case formats above, the
+harness takes a reset schedule (``resets.txt``), a sink stall schedule
+(``stall.txt``), reads with alternatives, reads checked against the packets
+received, sums of reads, the ``irq`` level, idle cycles and waits on a named
+signal of the design.
+
+==============  ======  ================================================================
+case            builds  stimulus and what it checks
+==============  ======  ================================================================
+apb_rules       both    every PSLVERR case of the interface document (unmapped words,
+                        strobes, read-only registers, refused COMMAND words, shadow
+                        writes in PENDING, locked banks) and every admission rule, each
+                        with the nearest admitted set accepted; the W4 active bound at
+                        the limit and one under it, a FLUSH not held to it, the pool sum
+                        (review W4, W8)
+counters_irq    both    counters, LAST_FRAME, IRQ_STATUS and ``irq`` at quiet points
+                        between frames, counter clears by writes and W1C clears; one
+                        burst sent with a bad CRC
+sic_commit      both    a commit of I_MAX, threshold, SEG, shift and quota between
+                        frames; no frame lost (review W7)
+retune          both    a commit of frequency and bank; exactly the first frame under
+                        it is RETUNE (review W7)
+commit_inside   both    a commit during collection; STATE shows PENDING and the set
+                        applies from the next frame
+flush_collect   both    a FLUSH late in a frame's collection; the frame is CUT, the
+                        frames before and after are resolved
+flush_sic       both    a FLUSH 40 input samples after a frame's hand-over; the frame
+                        ends after some step, its packets are a prefix at a step boundary
+flush_can       large   the same flush, armed before the hand-over and written in the
+                        cycle after the canceller's first write to the bank (the frame
+                        store's canceller port), while samples keep coming; probe build
+flush_dec       large   the same flush written after the demodulator's ``done``, while
+                        the decoder runs; probe build
+frame_short     both    a mark period one input sample short of a frame (no frame lost,
+                        because items come every 8·D input samples), then one item and
+                        one sample short, which gives SHORT (review W1)
+header_errors   both    a bad CRC, a replica count against the set, the own slot
+                        missing, a twin outside the frame and a twin equal to the own
+                        slot; four HEADER and one CRC outcome at least
+duplicate       both    two copies of one burst whose twin cancellation misses, so the
+                        second decode is a DUP
+sink_stall      both    a quota of one page and a sink stalled over two frames; packets
+                        are lost whole, the next one carries the flag, BURSTS and
+                        SINK_DROPS add up and the cancellations are unchanged
+saturation      both    storage shift 0 at -12 dBFS; stored samples saturate and the
+                        bursts still decode
+isolation_base  large   four carriers with traffic and no host activity
+isolation_touch large   the same samples, with random commits, retunes, flushes,
+                        disables and coefficient writes on carriers 1 to 3; carrier 0
+                        must match the model and deliver exactly the packets of the base
+                        run (``ra_top_isolation_same_large``)
+isolation_      large   the same pair with every quota at one page and the sink stalled
+stall_base,             from the first traffic frame to the last sample; carrier 0 keeps
+isolation_              the same packets and loses the same ones in both runs
+stall_touch             (``ra_top_isolation_stall_same_large``)
+reset_traffic   both    reset while a frame is collected, an ID read and a marked sample
+                        in the first cycle after it; packets before the reset are a
+                        prefix of the model's, and the block set up again resolves the
+                        frames that follow
+soak_1          both    random sets, loads, SIC-only commits, retunes and flushes on every
+                        carrier of the build, against the model of each carrier alone
+==============  ======  ================================================================
+
+Long cases, run by ``make ra-long``:
+
+==============  ======  ================================================================
+case            builds  stimulus and what it checks
+==============  ======  ================================================================
+time_sharing    large   four carriers at 9,600 sym/s with N_S = 2, L_S = 128, R·C = 112
+                        and I_MAX = 8 (the largest admitted), two bursts 15 dB apart in
+                        both slots of every frame; the probe build measures every frame
+                        from its hand-over to its report against the bound
+w4_transition   large   from 7 slots of 128 symbols (bound 598,528 cycles) to 2 slots of
+                        48 symbols (period 614,400 cycles) at 100 cycles a sample; no
+                        frame dropped (review W4)
+dropped_frames  large   back-to-back frames at the channelizer's minimum spacing, below
+                        the SIC minimum; every frame delivered whole or not at all, and
+                        FRAMES plus FRAMES_DROPPED equal the frames started
+soak_2 .. 41    both    the soak on more seeds and more frames
+==============  ======  ================================================================
+
+Cover intent of the host-driven cases: every apply state seen in STATE, a
+marker waiting in DRAINING and PENDING, each refusal reason, every frame
+status but DROPPED (which the design reaches only when its steps are far
+slower than their budgets), each acceptor outcome, a dropped packet with its
+flag, a storage saturation, a reset with a packet in flight, and a flush in
+each part of a step.
+
+Open points
+-----------
+
+* The close pair of review W3 is not met by the model with the case's draw:
+  the weaker burst is lost after the stronger one is cancelled. Over 20
+  draws at Eb/N0 14 dB both bursts were delivered in 15 at SEG = 7 and in 18
+  at SEG = 4 or 5. The failures come with an offset error near 1e-3 cycle a
+  symbol after the second iteration, which averages only two segments at
+  R·C = 40. The case stays in the suite and fails until the specification
+  settles this.
+* Cases still to come: a replica pair with a stronger burst 0.6 symbol away
+  in the twin slot (review W3).
+* Review W1 asks for SHORT at a mark period one input sample shorter than a
+  frame. Stored samples come every 8·D input samples, so such a period cuts
+  nothing, and frame_short needs one stored sample more to give SHORT.
+* The time-sharing load does not keep every slot dirty in every pass. With
+  two bursts a slot pair the model resolves the stronger burst and ends after
+  two passes, and no decodable traffic keeps I_MAX passes busy. The case
+  checks each frame's time in SIC against its bound with four carriers
+  sharing the engine, which is the property the bound states.
+* DROPPED could not be forced. The design's steps are far shorter than their
+  budgets, so at the channelizer's minimum spacing the sequencer returns
+  every bank in time, and dropped_frames checks only the frame count.
+* The sample spacing of the small build follows the channelizer budget that
+  the cases assume (four rate units a carrier), which makes its cases two to
+  three times longer than on the large build.
+* Cover points to come: candidates per visit (0, 1, 2), each acceptor
+  outcome, a cancellation span that reaches the previous and the next slot,
+  spans clipped at both frame ends, a twin below and above the own slot, a
+  full resolved table, CAPPED and FLUSHED frames, and every frame drop
+  status.

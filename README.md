@@ -8,16 +8,21 @@ on an AXI4-Stream. It is configured over APB, and a channel can be
 reconfigured while the others carry traffic without any change to their
 output.
 
-This tree is release 1.0 with the changes planned for release 1.1: a
+This tree is release 1.1 of the demodulator. Against release 1.0 it has a
 channelizer FIR of 32·D taps that holds off a neighbour 20 dB stronger at the
 legal channel spacing, a sync search that waits for a full sync word after
 each close, a deinterleaver half that survives a flush, and RTL formatted and
 named to the house rules. The decoder's planned second pass is not built,
 because the floating-point model showed that it loses. Every feature of the
-specification is in and no data corruption or hang is known. Of the layout
-sign-off, only rdm_chan has been laid out and proved again on this tree (see
-Layout). The receiver misses its BER target, and that and the other open
-points are listed under Known issues.
+specification is in and no data corruption or hang is known. Every unit whose
+netlist changed was laid out, proved and checked again (see Layout). The
+receiver misses its BER target, and that and the other open points are
+listed under Known issues.
+
+The tree also holds the random-access demodulator, a second top level that
+resolves colliding bursts by successive interference cancellation. It is
+under development and not part of the release. What it does and what works
+are given under Random-access demodulator at the end of this file.
 
 ```
  s_axis ─► CHAN ─► PWR ─► TIM ─► DDET ─► FRM ─► DEC ─► OUT ─► m_axis
@@ -88,7 +93,8 @@ runs `make -k lint test elab coverage formal mutants-ci`.
   tree is kept formatted with the build whose commit is dated 2026-06-09.
 - `make test` runs every testbench in dv/tb/ in both simulators on the seeds
   in its test.cfg, the model self-checks in dv/model/, and the top-level
-  cases of dv/top/ in both builds against the bit-exact model.
+  cases of dv/top/ and dv/ra_top/ in both builds against the bit-exact
+  models.
 - `make elab` has synthesis read each build and refuse latches,
   combinational loops, and undriven or multiply driven nets.
 - `make coverage` measures line and branch coverage of the RTL and the cover
@@ -120,41 +126,37 @@ dv/known_issues.txt is reported but does not fail the build.
 
 ## Measured results
 
-The figures of the first table come from one run of `bash .ci/run` on this
-tree, on 8 cores, with an empty HOME, and from `make gate` on this tree. The
-layout, equivalence and synthesis figures are given under Synthesis and
-Layout.
+The release 1.1 sign-off runs were made on the demodulator RTL of this tree,
+before the random-access work: layout, equivalence, `make gate`, `make
+targets` and the long top-level targets. The one demodulator RTL change made
+since, in the channelizer's sweep mask, leaves the synthesized netlist of
+rdm_chan identical (compared at 32 channels), and `make synth` was run on
+this tree. A full `bash .ci/run` of this tree was started but had not
+finished when this README was written, so the CI figures of release 1.0 are
+not repeated here. The rows below give what was run on this tree.
 
 | what | result | measured by |
 |---|---|---|
-| unit testbenches, both simulators, fixed seeds and named cases | 56 of 56 runs pass | `make test` |
-| top-level cases against the bit-exact model, both builds (scenarios, reconfiguration, review, queue, counter, reset, soak and short target cases) | 149 of 149 pass | `make test` |
-| model self-checks | 175 of 175 pass | `make test` |
-| lint and formatting, both builds | 13 of 13 pass | `make lint` |
-| elaboration check, both builds | 6 of 6 pass | `make elab` |
-| line and branch coverage | 99.2% of lines (2,861 of 2,884) and 98.4% of branches (1,195 of 1,215) in each build, 65 of 65 cover points hit | `make coverage` |
-| formal proofs at 4 channels | 22 of 22 properties proved, unbounded | `make formal` |
-| deliberate test bugs | 25 of 30 killed, the other 5 waived or proved equivalent (known issues) | `make mutants-ci` |
+| lint and formatting, both blocks and both builds | 17 of 17 pass | `make lint` |
+| elaboration check, both blocks and both builds | 8 of 8 pass | `make elab` |
+| formal proofs: the demodulator's 22 properties at 4 channels, the random-access block's 11 at 2 carriers and its cover task | 34 of 34 pass, every property unbounded | `make formal` |
+| unit testbenches of ddet, frm, pwr, ra_det and ra_can in Verilator, with the error limit removed | 20 of 20 runs pass | `make test` (those benches) |
 | synthesized small build on the top-level case `single` | passes (1,200,916 cycles) | `make gate` |
 | synthesized small build from unknown values, control outputs known after reset | passes | `make gate` |
-| random soak, 46 long cases in both builds (17 with an overload stall, 12 with resets), 611 million cycles, 1,893 bursts | every case passes, on the RTL of release 1.0 | `make top-stress-long` |
-| `bash .ci/run` | 446 passed, 0 failed, 5 known issues as listed, in 37 minutes | |
-
-The long soak ran seeds 101 to 123 on the RTL of
-release 1.0 and was not repeated on this tree. Its CI seeds run on this tree
-in `make test`.
+| random-access detector and canceller testbenches, both simulators | 26 of 26 runs pass | `make test` (those benches) |
+| random-access top-level cases of `make test`, both builds | 65 of 67 pass; the close pair fails in both builds (known issue) | `make test` |
+| long top-level cases of the demodulator (48 channels, mixed rates, every shape, isolation, the decoder's worst-case queue, review and reconfiguration cases) | 18 of 18 pass | `make top-long`, `make top-review-long`, `make top-reconfig-long`, `make top-queue-long` |
+| random soak, seeds 101 to 123 in both builds (46 long cases) | the 18 runs that had finished when this README was written pass; the rest had not finished | `make top-stress-long` |
 
 ### Receiver targets
 
 The targets are measured on the design through the top-level harness, under
 the fading test conditions of doc/test_conditions.rst, at 9,600 sym/s on six
 channels 100 kHz apart in the large build (seed 1). They were measured on
-this tree before its formatting pass and the naming of the coefficient
-window's address fields, and the short target cases of `make test` pass on
-this tree. In every run the design's bursts were equal to the bit-exact
-model's. The figures equal those of release 1.0: the 9,600 sym/s
-coefficient set is unchanged, and the framer's new sync rule changed no
-burst of these runs.
+the release 1.1 tree with `make targets`, and they equal those of release
+1.0: the 9,600 sym/s coefficient set is unchanged, and the framer's new sync
+rule changed no burst of these runs. In every run the design's bursts were
+equal to the bit-exact model's.
 
 | target | requirement | result | measured by |
 |---|---|---|---|
@@ -251,37 +253,36 @@ from that netlist.
 `make pnr-check` (syn/check_pnr.py) reads the reports of every unit and fails
 on a missing figure, an unrouted net or a wiring fault, a router DRC
 violation, or a negative worst setup or hold slack at either corner. Slacks
-are after extraction of the routed layout. Each unit was laid out on three
-cores (`PNR_CORES=3`) in 20 to 40 minutes, and none stopped at global
-routing. rdm_chan was laid out from the RTL of this tree (synthesis of the
-tree as it stands gives a netlist identical to the one laid out). The other
-seven units were laid out from the RTL of release 1.0, and their RTL has
-changed since: the overflow flags through an interface in every unit, named
-fields in rdm_ctrl, rdm_tim, rdm_frm and rdm_out, registered RAM outputs in
-rdm_out, the Farrow products in rdm_tim, and the sync rule and half pointer
-in rdm_frm. Their rows are the release 1.0 figures and are not yet repeated
-on this tree.
+are after extraction of the routed layout.
+
+For release 1.1, every unit whose synthesized netlist changed since its last
+layout was laid out again from the RTL of this tree, on two cores each
+(`PNR_CORES=2`), in 25 to 60 minutes on a shared machine: rdm_ctrl, rdm_out,
+rdm_frm, rdm_tim and rdm_dec (rdm_dec's netlist differs from release 1.0's
+only in the name of one flop). rdm_ddet and rdm_pwr synthesize from this tree
+to netlists identical to those laid out for release 1.0, and rdm_chan to the
+netlist laid out for it before this release, so their rows are from those
+runs. `make pnr-check` passed 30 of 30 checks on the five new layouts.
 
 | unit | channels | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| rdm_ddet | 48 | 13,656 | 1,415 | +2.430 | +0.331 | +2.687 | +0.143 | 0 | proved |
+| rdm_ddet | 48 | 13,656 | 1,415 | +2.430 | +0.331 | +2.687 | +0.143 | 0 | proved (release 1.0) |
 | rdm_dec | 48 | 16,413 | 1,417 | +2.487 | +0.375 | +2.712 | +0.109 | 0 | proved |
-| rdm_tim | 48 | 26,047 | 1,420 | +1.332 | +0.418 | +2.229 | +0.160 | 0 | proved |
-| rdm_pwr | 48 | 25,853 | 1,202 | +1.678 | +0.328 | +2.377 | +0.185 | 0 | proved |
-| rdm_frm | 48 | 25,217 | 3,722 | +0.695 | +0.156 | +1.947 | +0.057 | 0 | proved |
-| rdm_out | 48 | 31,817 | 2,624 | +3.538 | +0.397 | +7.038 | +0.111 | 0 | proved |
-| rdm_chan | 32 | 44,754 | 3,479 | +5.765 | +0.304 | +7.783 | +0.108 | 0 | proved |
-| rdm_ctrl | 8 | 34,500 | 1,347 | +1.596 | +0.352 | +2.330 | +0.171 | 0 | proved |
+| rdm_tim | 48 | 28,777 | 1,453 | +1.018 | +0.299 | +2.102 | +0.128 | 0 | proved |
+| rdm_pwr | 48 | 25,853 | 1,202 | +1.678 | +0.328 | +2.377 | +0.185 | 0 | proved (release 1.0) |
+| rdm_frm | 48 | 26,295 | 3,730 | +0.252 | +0.388 | +1.745 | +0.138 | 0 | proved |
+| rdm_out | 48 | 32,220 | 2,628 | +4.590 | +0.391 | +7.438 | +0.120 | 0 | proved |
+| rdm_chan | 32 | 44,754 | 3,479 | +5.765 | +0.304 | +7.783 | +0.108 | 0 | proved (before release 1.1) |
+| rdm_ctrl | 8 | 34,409 | 1,346 | +1.779 | +0.340 | +2.417 | +0.183 | 0 | proved |
 
-Slacks are in ns, and every unit has every net routed and no wiring fault
-(`make pnr-check`, 48 of 48 checks passed, the six of rdm_chan on this
-tree). Cells are those of the unit's
-synthesized netlist.
+Slacks are in ns, and every unit has every net routed and no wiring fault.
+Cells are those of the unit's synthesized netlist.
 
 `make pnr-eq` proves each routed netlist equal to the unit's RTL, in two
 steps: the synthesized netlist against the RTL, then the routed netlist
 against the synthesized one register by register. All eight units were
-proved, each in under a minute, rdm_chan on this tree (28 s). Every proof starts both designs from two
+proved. The five units laid out for release 1.1 were proved on this tree
+(`make pnr-eq`, 39 to 133 s each on a loaded machine). Every proof starts both designs from two
 cycles of reset. Seven units also let an x of the RTL take any value. The
 x comes from flop RAMs read at the word being written and from per-channel
 arrays read past the last channel; that none of them reaches a port is
@@ -320,16 +321,15 @@ in dv/known_issues.txt. The other open points are these.
   again). It does not happen with the other channels silent or sending
   payload over that prefix, so it comes from the other channels' prefixes.
   How it reaches the Doppler estimate was not traced.
-- The layouts of every unit but rdm_chan are from release 1.0 and were not
-  repeated on this tree (see Layout).
-- CI takes 37 minutes on 8 cores (`bash .ci/run` alone on the machine),
-  against an aim of half an hour. It was 28 minutes at release 1.0. The
-  steps are CPU-bound throughout, and the time went to the new top-level
-  cases (rate change, bank reuse, decoder queue, fade in the sync word, the
-  close weak burst on seed 36), the longer filters at 2,400 sym/s, and the
-  reset and soak runs added to coverage. The coverage step repeats every
-  top-level case of `make test` in an instrumented build (about 5,400 of
-  the 15,000 CPU-seconds), which is where a cut would come from.
+- CI took 37 minutes on 8 cores for the demodulator alone at the last
+  landing, against an aim of half an hour, and the random-access block adds
+  its top-level cases (about 65 runs of about 60 CPU-seconds each), its two
+  builds, its benches and 30 mutants, of which 19 need a full build of its
+  top level (about 8,000 to 9,000 CPU-seconds in all, estimated from single
+  runs). CI with both blocks is therefore well over half an hour, and its
+  time was not measured in a clean run in this tree. Letting the coverage step
+  merge the counts of the runs of `make test` instead of repeating them
+  would save about 4,200 CPU-seconds (measured on the demodulator's runs).
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
   reading the RTL, not on the checker (see Layout).
@@ -378,3 +378,174 @@ in dv/known_issues.txt. The other open points are these.
   the restarted channel's first write into the queued half came 29,157
   cycles after the decoder had read it. The framer bench's flush case
   checks the half pointer itself.
+
+## Random-access demodulator
+
+The random-access demodulator (`rdm_ra_top`) is a second top level in this
+tree. It receives random-access carriers, where terminals send short bursts
+in slots of a frame without coordination, so bursts collide. For each
+carrier it stores a frame of samples, decodes what it can, regenerates every
+decoded burst and subtracts it from the stored frame, and tries again on what
+is left (successive interference cancellation). A burst may be sent twice in
+a frame, so a burst decoded in a clean slot also removes its replica from a
+slot where it collided. It reuses the demodulator's channelizer, decoder,
+output pool and RAM wrappers unchanged.
+
+It is under development. Its units run end to end at its top level in both
+builds and match the bit-exact model there, but its targets are not yet
+measured on the design, its coverage is not measured, and it is neither laid
+out nor released. The open points are listed below.
+
+```
+ s_axis ─► CHAN ─► FCOL ─► FBUF (2 banks per carrier)
+ (I/Q,     carriers frame    ▲   │
+  frame mark)       collect  │   ▼
+                    SEQ ─► DET ─► DEM ─► DEC ─► ACC ─► OUT ─► m_axis
+                     ▲             ▲                 │
+                     │             └───── CAN ◄──────┘  re-encode, re-estimate,
+                     └── frame state per carrier         regenerate, subtract
+ APB ─► CTRL: registers, shadow sets, apply at frame boundaries, admission, counters, irq
+```
+
+### Features
+
+- Frames of 2 to 16 slots of 48 to 128 symbols, started by a frame mark on
+  s_axis TUSER bit 0 plus a frame offset per carrier. A mark only latches the
+  next frame's start, so the offset may exceed the free part of the mark
+  period.
+- Two frame banks of 8,192 samples of 2 × 12 bits per carrier, each owned by
+  the collector or by the SIC engine. Reads outside the frame give zero.
+- One SIC engine shared by the carriers in round-robin steps of one slot
+  visit, passes over dirty slots up to I_MAX, and a bound on each frame's
+  time in SIC that admission checks against the frame period.
+- Detector with the matched filter and a differential sync correlation over
+  ±G symbols, two candidates a visit, fine timing at 1/64 symbol and the
+  carrier offset from a CORDIC, with no divide operator.
+- Burst demodulator with de-rotation, matched filter, cubic Farrow
+  interpolation at 1/64 symbol and differential detection into the
+  decoder's deinterleaver of 2 × 256 words.
+- Acceptor with CRC-16, header and duplicate checks against a table of 32
+  resolved bursts per carrier compared in parallel, and replay into the
+  output pool with two information words ahead of the payload.
+- Canceller with TCM re-encoding, timing and offset re-estimation over the
+  whole decoded burst, a payload-only gain track over segments of 2^s
+  symbols, regeneration at 1/64 symbol and read-modify-write subtraction with
+  saturation, and the twin cancelled with the decoded copy's estimates.
+- Shadow sets applied at the carrier's next frame boundary, a channelizer
+  marker only when the channelizer's own fields change (the first frame
+  after it is dropped as RETUNE), flush, admission by geometry, pool quota
+  and SIC bound, nine counters per carrier and an interrupt.
+
+The specification is doc/ra_specification.rst, the ports and registers are
+in doc/ra_interface.rst and the register header is include/rdm_ra_regs.h.
+Unit design notes are doc/design/ra_*.rst, the test plan is
+doc/ra_test_plan.rst, the floating-point figures are in
+doc/test_conditions.rst (Random-access demodulator), and the design review
+rows W1 to W8 are in doc/design_review.rst.
+
+### Builds
+
+| parameter | large | small |
+|---|---|---|
+| carriers (`NUM_CAR`) | 4 | 1 |
+| coefficient banks (`RA_BANKS`) | 4 | 2 |
+| output pool (32-bit words) | 2,048 | 512 |
+
+The file lists are rtl/rdm_ra_large.f and rtl/rdm_ra_small.f.
+
+### Testing
+
+The block runs in the same make targets as the demodulator.
+
+- `make lint` and `make elab` check both builds (`ra_top_large`,
+  `ra_top_small`).
+- `make test` runs the detector and canceller testbenches (dv/tb/ra_det,
+  dv/tb/ra_can) in both simulators against the bit-exact model's vectors,
+  the model self-checks, and the top-level cases of dv/ra_top/ in both
+  builds: every packet against the bit-exact model
+  (dv/model/rdm_model/ra/fixed/) and every burst against the sent bits, with
+  random TREADY and a random start state. The cases cover lone bursts at
+  each rate, capture and cancellation of a burst 15 dB below another, a
+  replica freed by its twin's cancellation, noise alone, bursts at the frame
+  edges, R = 16 and the largest R·C, a long frame offset, all carriers,
+  commits, retunes, flushes (also timed into the canceller and the
+  decoder), isolation with and without a stalled sink, short frames, header
+  errors, duplicates, sink drops, saturation, resets in traffic, counters,
+  the interrupt, every APB refusal and a random soak seed per build.
+- `make formal` proves bank ownership, SIC progress within the bound and
+  round-robin service on the collector and sequencer at two carriers
+  (formal/README.rst).
+- `make mutants-ci` runs the block's 30 deliberate test bugs
+  (dv/mutants/mutants.tsv, rows m37 to m67).
+- `make ra-long` runs the long cases outside CI: the worst admitted load of
+  four carriers, the W4 transition, a case at a spacing meant to force
+  dropped frames, and soak seeds 2 to 41.
+- `make synth-ra` synthesizes and times the large build at 61.44 MHz.
+
+### Measured results
+
+The floating-point figures come from the floating-point receiver on ideal
+stored frames (doc/test_conditions.rst gives every command and the
+configuration: 16 slots of 128 symbols at 9,600 sym/s, G = 4, a 32-symbol
+sync word, R = 8, C = 10).
+
+| target | requirement | floating-point result | measured by |
+|---|---|---|---|
+| cancellation residual, AWGN, Es/N0 = 30 dB | ≤ −30 dB | −37.1 dB mean, −32.6 dB at the 99th percentile, met | run M1 |
+| cancellation residual, fading, Es/N0 = 20 dB, s = 3 | ≤ −15 dB | −11.7 dB mean, missed | run M2 |
+| two bursts in one slot, 15 dB apart | both in ≥ 99% of slots | 99.7%, met; 100% within 0.25 symbol and 0.03·Rs | runs M4, M5 |
+| two-replica throughput against perfect cancellation, AWGN, loads 0.3, 0.5, 0.7 | ≥ 90% | 99.8%, 100.0%, 99.9%, met | run M6 |
+| the same under fading | ≥ 90% | 95.5% met, 87.7% and 82.0% missed | run M7 |
+| false candidates on noise alone | ≤ 1e-2 a slot | 2.8e-4, met | run M9 |
+| false deliveries on noise alone | ≤ 1e-5 a slot | none in 32,000 slots, which cannot show the target | run M9 |
+
+On the design, the block's 67 top-level results of `make test` were run on
+this tree: 65 pass bit-exactly against the model and the sent bits, and the
+close pair fails in both builds (below). The detector and canceller testbenches match the model sample for
+sample in both simulators. The targets have no make target on the design
+yet.
+
+`make formal` proves all 11 properties of the random-access job unbounded
+and reaches its six cover points. `make synth-ra` on this tree gives 340,990
+cells and 23.9 mm² (18.7 mm² of SRAM macros, 64 of them two-port 1024×32
+macros for the frame banks) and a worst setup slack of −5.18 ns at the slow
+corner, so the clock is missed (see below).
+
+### Known issues of the random-access demodulator
+
+- The cancellation residual under fading misses −15 dB (−11.7 dB in floating
+  point, run M2). The payload part alone is −20.4 dB. The loss is
+  over the sync word, where the plan carries the first payload segment's gain
+  back. Linear extrapolation of the track was worse (−3.1 dB). Estimating
+  the sync word's own gain gives −19.1 dB but loses the close two-burst case
+  on AWGN (81%), which the design review's W3 fixed by keeping the sync word
+  out of the estimate, so it is not adopted.
+- Two-replica throughput under fading misses 90% of perfect cancellation at
+  loads 0.5 and 0.7 (87.7% and 82.0%). With the twin's gain taken from the
+  true channel the ratio is 99.6% at 0.7, so the loss is in the twin's gain
+  track, estimated in a slot where a burst of similar power remains. Sync
+  word segments, a longer twin segment and I_MAX = 8 did not reach 90%.
+- `ra_top_close_pair` fails in both builds (known issue in
+  dv/known_issues.txt). The bit-exact model delivers both bursts within 0.25
+  symbol and 0.03·Rs in 18 of 20 draws, and not on seed 1, against the
+  floating-point receiver's 320 of 320. The losses come with the stronger
+  burst's refined timing one 1/64-symbol step toward the weaker one. A longer
+  lag for the second offset estimate fixed the offset error and is built.
+- `make synth-ra` misses 61.44 MHz by 5.18 ns after two rounds of RTL
+  pipelining (the first run on the untouched RTL gave −4.59 ns, the rounds
+  −5.36 and −5.24 ns). The worst paths are the canceller's timing divider and
+  error accumulator, and the frame store's bank select, which drives 64
+  macro pins unbuffered in synthesis.
+- Four deliberate test bugs are not killed: m43 and m48 are waived, m40 and
+  m55 survive (dv/known_issues.txt gives each reason). m47 and m56 are
+  proved equivalent.
+- Weak spots of the tests: no case reaches a DROPPED frame, because the
+  design's steps are far below their budgets (`dropped_frames` in
+  `make ra-long` checks only that every frame is delivered or counted);
+  subtraction saturation is never reached; a commit that changes the
+  channelizer's fields inside a frame is only made between frames, because
+  the specification gives its injection sample only in cycles; every slot
+  dirty on every pass is not reachable with traffic the model can decode;
+  the soak seeds 2 to 41 of `make ra-long` were not run.
+- Not done yet: the targets measured on the design through the top-level
+  harness, coverage of the new RTL, layout, and the release.
