@@ -39,6 +39,7 @@ module rdm_ra_can
   logic [              4:0] cols;
   logic [        SEG_W-1:0] seg;
   logic [         LS_W-1:0] slot_len;
+  logic [         NS_W-1:0] num_slots;
   logic [         RC_W-1:0] payload_len;
   logic [    SYM_CNT_W-1:0] burst_len;
   logic [      FS_ADDR_W:0] frame_len;  // samples
@@ -211,14 +212,20 @@ module rdm_ra_can
           cols <= cmd.cfg.cols;
           seg <= cmd.cfg.seg;
           slot_len <= cmd.cfg.slot_len;
-          payload_len <= RC_W'(cmd.cfg.rows) * RC_W'(cmd.cfg.cols);
-          burst_len   <= SYM_CNT_W'(cmd.cfg.sync_len) + SYM_CNT_W'(cmd.cfg.rows) * SYM_CNT_W'(cmd.cfg.cols);
-          frame_len   <= (FS_ADDR_W + 1)'(cmd.cfg.num_slots) * (FS_ADDR_W + 1)'(cmd.cfg.slot_len) * (FS_ADDR_W + 1)'(RA_SPS);
-          tau_limit   <= POS_W'(cmd.cfg.num_slots) * POS_W'(cmd.cfg.slot_len) * POS_W'(64) - POS_W'(1);
+          num_slots <= cmd.cfg.num_slots;
           pass <= PASS_PROMPT;
           iteration <= 1'b0;
           twin_copy <= 1'b0;
         end
+      end
+      // The sizes are taken from the registered fields a cycle after acceptance, for timing. The
+      // symbols take many more cycles than that before any unit reads them.
+      CAN_SYMBOLS: begin
+        payload_len <= RC_W'(rows) * RC_W'(cols);
+        burst_len <= SYM_CNT_W'(sync_len) + SYM_CNT_W'(rows) * SYM_CNT_W'(cols);
+        frame_len   <= (FS_ADDR_W + 1)'(num_slots) * (FS_ADDR_W + 1)'(slot_len) *
+            (FS_ADDR_W + 1)'(RA_SPS);
+        tau_limit <= POS_W'(num_slots) * POS_W'(slot_len) * POS_W'(64) - POS_W'(1);
       end
       CAN_SETTLE: begin
         if (!est_busy) begin

@@ -24,6 +24,7 @@ package rdm_ra_can_pkg;
   localparam int unsigned EST_W = 2 * MEAN_W + 5;  // timing error, power and phase slope
   localparam int unsigned GAIN_W = Z_W + 4;  // gain with 4 fractional bits
   localparam int unsigned RECIP_W = 17;  // floor(65536 / d)
+  localparam int unsigned GAIN_SPLIT = 12;  // S_j goes to the products in two parts split here
   localparam int unsigned DT_W = 6;  // timing step, 1/64 symbol
   localparam int unsigned DT_MAX = 16;
   localparam int unsigned EL_SCALE = 7404;  // round(2^8 * 64 / early-late slope)
@@ -50,6 +51,17 @@ package rdm_ra_can_pkg;
     PASS_LATE   = 2'd2,
     PASS_GAIN   = 2'd3
   } pass_e;
+
+  // products summed into an estimate, or a gain rounded on its own
+  typedef enum logic [2:0] {
+    MAC_POWER,
+    MAC_SLOPE_RE,
+    MAC_SLOPE_IM,
+    MAC_ERR_EARLY,
+    MAC_ERR_LATE,
+    MAC_GAIN_RE,
+    MAC_GAIN_IM
+  } mac_job_e;
 
   // round(2^22 * atan(2^-i) / (2*pi))
   function automatic logic signed [ANGLE_W-1:0] atan_step(logic [3:0] index);

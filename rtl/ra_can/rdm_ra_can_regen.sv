@@ -39,10 +39,13 @@ module rdm_ra_can_regen
   localparam int unsigned PROD_W = GAIN_W + TABLE_W;
   localparam int unsigned GROUP_W = PROD_W + 2;
   localparam int unsigned SCALED_W = ROT_W + 16;
+  localparam int unsigned ROT_LOW_W = ROT_W / 2;  // unsigned low part of a rotated rail
+  localparam int unsigned SCALED_LOW_W = ROT_LOW_W + 15;
+  localparam int unsigned SCALED_HIGH_W = ROT_W - ROT_LOW_W + 16;
   localparam int unsigned WAVE_W = SCALED_W - 21;
   localparam int unsigned DIFF_W = WAVE_W + 1;
-  localparam int unsigned READ_STAGE = 20;  // delay stage whose address is read
-  localparam int unsigned WRITE_STAGE = 22;  // and written, two cycles later
+  localparam int unsigned WRITE_STAGE = 22;  // delay stage whose address is written
+  localparam int unsigned READ_STAGE = WRITE_STAGE - FS_RD_LAT - 1;  // read data is registered
   localparam int unsigned DELAY = WRITE_STAGE + 1;
   localparam int unsigned GROUPS = 3;
   localparam int unsigned TAP_LOW_W = 8;
@@ -254,12 +257,14 @@ module rdm_ra_can_regen
   end
 
   // ROTATION BY THE OFFSET
-  logic signed [   ROT_W-1:0] rot_re;
-  logic signed [   ROT_W-1:0] rot_im;
-  logic signed [SCALED_W-1:0] scaled_re;
-  logic signed [SCALED_W-1:0] scaled_im;
-  logic signed [  WAVE_W-1:0] wave_re;
-  logic signed [  WAVE_W-1:0] wave_im;
+  logic signed [        ROT_W-1:0] rot_re;
+  logic signed [        ROT_W-1:0] rot_im;
+  logic        [ SCALED_LOW_W-1:0] scaled_low_re;
+  logic        [ SCALED_LOW_W-1:0] scaled_low_im;
+  logic signed [SCALED_HIGH_W-1:0] scaled_high_re;
+  logic signed [SCALED_HIGH_W-1:0] scaled_high_im;
+  logic signed [       WAVE_W-1:0] wave_re;
+  logic signed [       WAVE_W-1:0] wave_im;
 
   rdm_ra_can_rot u_rot (
       .clk  (clk),
@@ -270,11 +275,27 @@ module rdm_ra_can_regen
       .y_out(rot_im)
   );
 
+  // The gain of the CORDIC is taken out in two parts of each rail, which the rounding puts
+  // together, for timing.
   always_ff @(posedge clk) begin
-    scaled_re <= SCALED_W'(rot_re) * SCALED_W'(CORDIC_INV);
-    scaled_im <= SCALED_W'(rot_im) * SCALED_W'(CORDIC_INV);
-    wave_re   <= WAVE_W'((scaled_re + SCALED_W'(1 << (20 + M_FRAC))) >>> (21 + M_FRAC));
-    wave_im   <= WAVE_W'((scaled_im + SCALED_W'(1 << (20 + M_FRAC))) >>> (21 + M_FRAC));
+    scaled_low_re <= SCALED_LOW_W'(rot_re[ROT_LOW_W-1:0]) * SCALED_LOW_W'(CORDIC_INV);
+    scaled_low_im <= SCALED_LOW_W'(rot_im[ROT_LOW_W-1:0]) * SCALED_LOW_W'(CORDIC_INV);
+    scaled_high_re <= SCALED_HIGH_W'($signed(
+        rot_re[ROT_W-1:ROT_LOW_W]
+    )) * $signed(
+        SCALED_HIGH_W'(CORDIC_INV)
+    );
+    scaled_high_im <= SCALED_HIGH_W'($signed(
+        rot_im[ROT_W-1:ROT_LOW_W]
+    )) * $signed(
+        SCALED_HIGH_W'(CORDIC_INV)
+    );
+    wave_re <= WAVE_W'(((SCALED_W'(scaled_high_re) <<< ROT_LOW_W) + SCALED_W'($signed(
+        {1'b0, scaled_low_re}
+    )) + SCALED_W'(1 << (20 + M_FRAC))) >>> (21 + M_FRAC));
+    wave_im <= WAVE_W'(((SCALED_W'(scaled_high_im) <<< ROT_LOW_W) + SCALED_W'($signed(
+        {1'b0, scaled_low_im}
+    )) + SCALED_W'(1 << (20 + M_FRAC))) >>> (21 + M_FRAC));
   end
 
   // SAMPLE DELAY
@@ -304,15 +325,18 @@ module rdm_ra_can_regen
   assign rd_addr = delay_addr[READ_STAGE];
 
   // SUBTRACTION
-  logic signed [DIFF_W-1:0] diff_re;
-  logic signed [DIFF_W-1:0] diff_im;
-  logic                     clip_re;
-  logic                     clip_im;
-  logic signed [  FS_W-1:0] stored_re;
-  logic signed [  FS_W-1:0] stored_im;
+  logic        [FS_WORD_W-1:0] stored;  // read data, registered
+  logic signed [   DIFF_W-1:0] diff_re;
+  logic signed [   DIFF_W-1:0] diff_im;
+  logic                        clip_re;
+  logic                        clip_im;
+  logic signed [     FS_W-1:0] stored_re;
+  logic signed [     FS_W-1:0] stored_im;
 
-  assign stored_re = rd_data[FS_W-1:0];
-  assign stored_im = rd_data[FS_WORD_W-1:FS_W];
+  always_ff @(posedge clk) stored <= rd_data;
+
+  assign stored_re = stored[FS_W-1:0];
+  assign stored_im = stored[FS_WORD_W-1:FS_W];
   assign diff_re = DIFF_W'(stored_re) - DIFF_W'(wave_re);
   assign diff_im = DIFF_W'(stored_im) - DIFF_W'(wave_im);
   assign clip_re = diff_re > DIFF_W'((1 << (FS_W - 1)) - 1) || diff_re < -DIFF_W'(1 << (FS_W - 1));
