@@ -93,14 +93,14 @@ about 30 bits a cycle and take each wide product in two parts:
   the next cycle, because its high slice is also added a cycle after its low
   slice. A gain's S_j is split at bit 12 over the two lanes, so the
   multiplicands are 18 bits wide.
-* The timing step forms |err| and the numerator ``2·|err|·7404 + 256·pw``
+* The timing step forms ``|err|`` and the numerator ``2·|err|·7404 + 256·pw``
   with adders that register the carry every 14 or 19 bits
   (``rdm_ra_can_add``). The estimates hold still through an update, so the
   step waits a fixed 7 cycles before it takes the numerator. The divider
   compares in three slices and takes three cycles a quotient bit, 15 cycles in
   all, within the 17 of the CORDIC that runs beside it.
-* The offset step forms |Re P|, |Im P| and their compare with the same
-  adders, and shifts the slope in a state ahead of the negation.
+* The offset step forms ``|Re P|``, ``|Im P|`` and their compare with the
+  same adders, and shifts the slope in a state ahead of the negation.
 * The regeneration registers the frame store's read data before the
   subtraction, and takes out the CORDIC gain in two parts of each rail.
 * The command's sizes (R·C, K, F and the last position) are computed from the
