@@ -1447,16 +1447,17 @@ step                                   cycles
 =====================================  ======================================
 symbols                                N + K + 3
 own iterations (6 passes)              6·(4·N + 60) + about 2·40
-own gain pass and gains                4·N + 60 + at most 60
+own gain pass and gains                4·N + 60 + 2·J + 45
 own regeneration                       4·(K − 1) + 33 + 36 + 30
-twin gain pass and gains               4·N + 60 + at most 60
+twin gain pass and gains               4·N + 60 + 2·J + 45
 twin regeneration                      4·(K − 1) + 33 + 36 + 30
 =====================================  ======================================
 
-With K ≤ L_S and N ≤ L_S − 16 this is at most about ``40·L_S + 640``, within
-the budget ``T_CAN = 40·L_S + 2,048``. The largest command (L_S = 128,
-K = 128, N = 112, with a twin) was measured at 5,751 cycles against a budget
-of 7,168.
+J is the number of gain segments, at most N/8. With K ≤ L_S and
+N ≤ L_S − 16 this is at most about ``43·L_S + 320``, within the budget
+``T_CAN = 40·L_S + 2,048`` for every L_S up to 128. The largest command
+(L_S = 128, K = 128, N = 112, with a twin) was measured at 5,787 cycles
+against a budget of 7,168.
 
 Residual
 ~~~~~~~~

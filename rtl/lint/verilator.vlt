@@ -23,9 +23,6 @@ lint_off -rule VARHIDDEN -file "*rtl/common/rdm_ra_cfg_if.sv" -match "*'cfg'*"  
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rdm_ra_*_if.sv" -match "*'cfg'*"   // every link carries the whole carrier set, and each unit reads its own fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rdm_ra_*_if.sv" -match "*'cand'*"  // the candidate's metric orders the detector's output only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ra_acc/rdm_ra_acc.sv" -match "*'header'*"  // reserved header bits are ignored on reception
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ra_can/rdm_ra_can_est.sv" -match "*cordic_?_out*"  // the slope's angle is all the canceller takes from the vectoring CORDIC
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ra_can/rdm_ra_can_est.sv" -match "*cordic_z_out*"  // the angle is taken modulo a turn
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ra_can/rdm_ra_can_est.sv" -match "*freq_rounded*"  // the rounded step is at most 2^12 and keeps its low 16 bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ra_dem/rdm_ra_front.sv" -match "*'rotate_?'*"  // the rotated rails stay below 2^15, so the rotator's two top bits are never used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rdm_out_ctl_if.sv" -match "*'close_*"  // random-access control counts no false alarms, so it takes no close events
 lint_off -rule WIDTHTRUNC -file "*rtl/chan/rdm_chan_fir.sv" -match "*expects 6 bits*"  // at one channel the channel bit of a delay-line address is always zero
