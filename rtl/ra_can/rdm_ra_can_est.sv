@@ -161,9 +161,22 @@ module rdm_ra_can_est
   logic signed [   MEAN_W-1:0] mean_re;  // registered with the segment sum, for timing
   logic signed [   MEAN_W-1:0] mean_im;
 
+  // A remainder shorter than a gain segment joins the last whole one.
+  logic [       RC_W:0] payload_count;
+  logic [       RC_W:0] whole_count;
+  logic [SEG_IDX_W-1:0] whole_last;
+  logic [SEG_IDX_W-1:0] e2_seg;
+  logic                 e2_tail;
+
+  assign payload_count = (RC_W + 1)'(last_index) + (RC_W + 1)'(1);
+  assign whole_count = payload_count >> shift;
+  assign whole_last = whole_count == '0 ? '0 : SEG_IDX_W'(whole_count - (RC_W + 1)'(1));
+  assign e2_seg = SEG_IDX_W'(e2_index >> shift);
+  assign e2_tail = kind == PASS_GAIN && e2_seg >= gain_last;
   assign rounding = (SUM_W'(1) << shift) >>> 1;
-  assign seg_first = (SUM_W'(e2_index) & seg_mask) == '0;
-  assign seg_end = ((SUM_W'(e2_index) & seg_mask) == seg_mask) || (RC_W'(e2_index) == last_index);
+  assign seg_first = (SUM_W'(e2_index) & seg_mask) == '0 && !(e2_tail && e2_seg != gain_last);
+  assign seg_end = ((SUM_W'(e2_index) & seg_mask) == seg_mask && !e2_tail) ||
+      (RC_W'(e2_index) == last_index);
   assign acc_next_re = seg_first ? SUM_W'(e2_x) : acc_re + SUM_W'(e2_x);
   assign acc_next_im = seg_first ? SUM_W'(e2_y) : acc_im + SUM_W'(e2_y);
 
@@ -183,7 +196,7 @@ module rdm_ra_can_est
         seg_im    <= acc_next_im;
         mean_re   <= MEAN_W'((acc_next_re + rounding) >>> shift);
         mean_im   <= MEAN_W'((acc_next_im + rounding) >>> shift);
-        seg_index <= SEG_IDX_W'(e2_index >> shift);
+        seg_index <= e2_tail ? gain_last : e2_seg;
         seg_whole <= (SUM_W'(e2_index) & seg_mask) == seg_mask;
       end
     end
@@ -412,8 +425,8 @@ module rdm_ra_can_est
       CMD_IDLE: begin
         gain_index <= '0;
         gain_imag  <= 1'b0;
-        last_len   <= (RC_W + 1)'(last_index & RC_W'(seg_mask)) + (RC_W + 1)'(1);
-        gain_last  <= SEG_IDX_W'(last_index >> shift);
+        last_len   <= payload_count - ((RC_W + 1)'(whole_last) << shift);
+        gain_last  <= whole_last;
       end
       CMD_GAIN_LAST: recip_den <= last_len;
       CMD_GAIN_PAIR: begin

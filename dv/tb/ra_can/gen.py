@@ -67,6 +67,11 @@ def cases(rng):
                               cols=8, replicas=2, sync=SHORT_SYNC)
     yield "largest_twin", burst_case(rng, longest, (0, 1), 0, {"seg": 3}, delta=0.0)
 
+    # R·C = 42 leaves two symbols past the fifth 8-symbol segment, which join it.
+    tail = air.FrameFormat(symbol_rate=9600, num_slots=2, slot_length=128, guard=4, rows=6,
+                           cols=7, replicas=2, sync=air.STANDARD_SYNC)
+    yield "seg_tail", burst_case(rng, tail, (0, 1), 1, {"seg": 3}, esn0_db=25.0)
+
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)

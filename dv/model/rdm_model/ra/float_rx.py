@@ -223,13 +223,16 @@ def decode(fmt, soft):
 
 # CANCELLER
 
-def segment_gains(z, length):
+def segment_gains(z, length, merge_tail=False):
     """Mean of z over segments of `length` symbols, the last one possibly short.
 
+    With merge_tail a short remainder joins the last whole segment instead.
     Returns (gains, centres, counts), centres in symbols from z[0].
     """
     starts = np.arange(0, z.size, length)
-    counts = np.minimum(length, z.size - starts)
+    if merge_tail and starts.size > 1 and z.size - starts[-1] < length:
+        starts = starts[:-1]
+    counts = np.diff(np.append(starts, z.size))
     sums = np.add.reduceat(z, starts)
     return sums / counts, starts + (counts - 1) / 2.0, counts
 
@@ -306,12 +309,14 @@ def track_of(x, fmt, timing, offset, a, segment, sync_gain=False):
     """Gain track of every burst symbol at a known timing and offset.
 
     The track comes from payload segments and holds the first one's gain over
-    the sync word. With sync_gain the sync word has segments of its own.
+    the sync word. A remainder shorter than a segment joins the last whole
+    segment, because a short segment's gain is too noisy. With sync_gain the
+    sync word has segments of its own.
     """
     prompt = front_end(x, timing, offset, fmt.burst_length)[0]
     z = prompt * np.conj(a)
     length = 1 << segment
-    gains, centres, _ = segment_gains(z[fmt.sync_length:], length)
+    gains, centres, _ = segment_gains(z[fmt.sync_length:], length, merge_tail=True)
     centres = centres + fmt.sync_length
     if sync_gain:
         sync_gains, sync_centres, _ = segment_gains(z[:fmt.sync_length], length)

@@ -65,6 +65,13 @@ def segment_sums(z, length_log2, count):
                     dtype=np.int64).reshape(-1, 2)
 
 
+def gain_segments(n, length_log2):
+    """Lengths of the gain segments of n payload symbols, the last one taking the remainder."""
+    size = 1 << length_log2
+    count = max(1, n >> length_log2)
+    return np.array([size] * (count - 1) + [n - (count - 1) * size], dtype=np.int64)
+
+
 def vector_angle22(re, im):
     """Angle of (re, im) at 2^-22 turn, signed, by the vectoring CORDIC."""
     if re == 0 and im == 0:
@@ -157,10 +164,12 @@ def gain_track(bank, cfg, pos, freq, a):
     n = cfg.rows * cfg.cols
     sync_len = cfg.sync_len
     size = 1 << cfg.seg
-    count = -(-n // size)
+    lengths = gain_segments(n, cfg.seg)
+    count = lengths.size
     m, n_ref = front.front_end(bank, cfg, pos + 64 * sync_len, 0, n, freq)
-    sums = segment_sums(derotated(m, a[sync_len:]), cfg.seg, count)
-    lengths = np.array([min(size, n - j * size) for j in range(count)], dtype=np.int64)
+    z = derotated(m, a[sync_len:])
+    sums = np.array([z[j * size:j * size + lengths[j]].sum(axis=0) for j in range(count)],
+                    dtype=np.int64).reshape(-1, 2)
     gains = rnd_np(sums * np.array([recip(int(x)) for x in lengths])[:, None], 12)
     centres = 2 * np.arange(count) * size + lengths - 1
 
