@@ -1347,9 +1347,14 @@ Gain track
 ~~~~~~~~~~
 
 A gain pass is one prompt pass ``FE(tau, f)`` at the final estimates of the
-copy being cancelled. Its segments have length ``2^s`` and cover every
-payload symbol: ``J = ceil(N / 2^s)`` segments, segment j with
-``n_j = min(2^s, N − j·2^s)`` symbols. With ``RECIP(d) = floor(65536 / d)``:
+copy being cancelled. Its segments cover every payload symbol. There are
+``J = max(1, N >>> s)`` of them, segments 0 to J − 2 hold ``n_j = 2^s``
+symbols each, and the last one holds the rest,
+``n_(J−1) = N − (J − 1)·2^s``. The last segment therefore has from 2^s to
+``2^(s+1) − 1`` symbols, or all N when N < 2^s. A remainder shorter than 2^s
+is never given a segment of its own, because a gain taken over a few symbols
+carries the noise and any colliding burst of the slot almost unaveraged into
+the end of the track. With ``RECIP(d) = floor(65536 / d)``:
 
 * Segment gain ``G_j = R(S_j·RECIP(n_j), 12)`` on each rail, the mean with
   4 fractional bits.

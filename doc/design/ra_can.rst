@@ -70,6 +70,16 @@ All storage is in flops: the phase indices (384 bits), 16 segment registers
 of two 24-bit rails, the nine-entry window, the 36 coefficients, and the
 8-entry weight queue.
 
+A gain pass ends a segment every 2^s symbols up to the last whole segment,
+which then runs on to the last payload symbol, so a remainder shorter than
+2^s joins it. The gain command takes J − 1 and the last segment's length from
+``N >> s`` when the pass starts, and its reciprocal comes from the divider as
+before. We made this change for the close pair of two bursts 15 dB apart
+(R·C = 40, s = 5). With a separate 8-symbol remainder, the weaker burst's
+symbols enter that segment's gain with only eight symbols of averaging, which
+leaves a residual of about 1/8 of the weaker burst's power (−9 dB) over the
+end of the stronger burst's track.
+
 Both iterations use 8-symbol segments. In a prompt pass each whole segment's
 mean is written to its segment register, and the phase slope multiplies it by
 the mean D segments back, which is read from the same registers into a lag
