@@ -111,14 +111,21 @@ Bank b of carrier c is RAM 2c + b. A RAM takes the collector's write when
 ``wr.car`` and ``wr.bank`` name it, and the SIC write otherwise. The two never
 meet, which the checker asserts.
 
+Every bank has its own copy of the SIC read address, held at zero while
+another bank is selected. With one shared address the served port's mux drove
+the address pins of all 64 macros from one gate, which synthesis leaves
+unbuffered, and that net missed the clock by 4.2 ns. Each copy now drives the
+eight macros of its bank.
+
 SIC read path
 -------------
 
 =====  ===============================================================
 cycle  work
 =====  ===============================================================
-t      mux the port of ``sel.user``, test 0 ≤ a < ``sel.length``, read
-       the RAM only when the address is inside the frame
+t      mux the port of ``sel.user``, test 0 ≤ a < ``sel.length``, gate
+       the address to the selected bank, read the RAM only when the
+       address is inside the frame
 t + 1  RAM data, bank mux, zero when the address was outside, register
 t + 2  ``rd_data`` from the register (FS_RD_LAT = 2)
 =====  ===============================================================

@@ -69,20 +69,27 @@ module rdm_ra_fbuf #(
   // BANKS
   logic [FS_WORD_W-1:0] bank_data[BANKS];
 
+  // Each bank gets its own copy of the read address, held at zero while another bank is
+  // selected. A shared address net would drive the pins of all 64 macros, which synthesis leaves
+  // unbuffered and far too slow.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic                 sic_here;
     logic                 collect_write;
     logic                 sic_write;
     logic                 ram_wr_en;
     logic [FS_ADDR_W-1:0] ram_wr_addr;
     logic [FS_WORD_W-1:0] ram_wr_data;
     logic                 ram_rd_en;
+    logic [FS_ADDR_W-1:0] ram_rd_addr;
 
+    assign sic_here      = 32'(sic_bank) == bank;
     assign collect_write = wr.valid && 32'(wr_bank) == bank;
-    assign sic_write     = sic_wr_en && 32'(sic_bank) == bank;
+    assign sic_write     = sic_wr_en && sic_here;
     assign ram_wr_en     = collect_write || sic_write;
     assign ram_wr_addr   = collect_write ? wr.addr : sic_wr_addr;
     assign ram_wr_data   = collect_write ? wr.data : sic_wr_data;
-    assign ram_rd_en     = sic_rd_en && in_frame && 32'(sic_bank) == bank;
+    assign ram_rd_en     = sic_rd_en && in_frame && sic_here;
+    assign ram_rd_addr   = sic_here ? sic_rd_addr[FS_ADDR_W-1:0] : '0;
 
     rdm_ram_2p #(
         .DEPTH(FS_DEPTH),
@@ -93,7 +100,7 @@ module rdm_ra_fbuf #(
         .wr_addr(ram_wr_addr),
         .wr_data(ram_wr_data),
         .rd_en  (ram_rd_en),
-        .rd_addr(sic_rd_addr[FS_ADDR_W-1:0]),
+        .rd_addr(ram_rd_addr),
         .rd_data(bank_data[bank])
     );
   end
