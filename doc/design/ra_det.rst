@@ -4,27 +4,29 @@ Random-access burst detector
 The detector streams the slot's window once through the matched filter into a
 small product RAM, then correlates four neighbouring positions at a time
 against the sync word from that RAM. A visit at the largest settings (G = 8,
-L_sync = 32) takes 852 cycles with two candidates, against a budget of at
+L_sync = 32) takes 884 cycles with two candidates, against a budget of at
 least 1,408. The behaviour is specified bit for bit in the specification's
 detector section, so this note covers only the structure.
 
 Structure
 ---------
 
-==================  ==========================================================
-module              work
-==================  ==========================================================
-``rdm_ra_det``      visit handshake, window reads, correlation sequencing,
-                    product RAM (``rdm_ram_2p``), result registers
-``rdm_ra_det_mf``   33-tap matched filter with folded symmetric taps, the
-                    products y_u·conj(y_(u−4)), staging of four products a word
-``rdm_ra_det_corr`` rotation and magnitude of four lanes, four accumulators,
-                    then F, the threshold test and one position a cycle
-``rdm_ra_det_pick`` running choice of the first and second candidate
-``rdm_ra_det_fine`` peak walk, parabola vertex by comparisons, metric by
-                    restoring division, offset by the demodulator's vectoring
-                    CORDIC (``rdm_ddet_cordic``)
-==================  ==========================================================
+=====================  =======================================================
+module                 work
+=====================  =======================================================
+``rdm_ra_det``         visit handshake, window reads, correlation sequencing,
+                       product RAM (``rdm_ram_2p``), result registers
+``rdm_ra_det_mf``      33-tap matched filter with folded symmetric taps, the
+                       products y_u·conj(y_(u−4)), staging of four products
+                       a word
+``rdm_ra_det_corr``    rotation and magnitude of four lanes, four
+                       accumulators, then F, the threshold test and one
+                       position a cycle
+``rdm_ra_det_pick``    running choice of the first and second candidate
+``rdm_ra_det_fine``    peak walk, parabola vertex by comparisons, metric by
+                       restoring division, offset by the CORDIC
+``rdm_ra_det_cordic``  vectoring CORDIC, one micro-rotation in two cycles
+=====================  =======================================================
 
 Sequence
 --------
@@ -32,8 +34,13 @@ Sequence
 A visit runs these phases one after the other:
 
 1. Fill. The frame store is read at one sample a cycle (8G + 4L + 33
-   samples). The filter and product pipeline is 8 stages deep, and word
-   u div 4 of the RAM takes products u of one group of four.
+   samples). The filter and product pipeline is 9 stages deep, and word
+   u div 4 of the RAM takes products u of one group of four. The
+   products y_u·conj(y_(u−4)) take two stages, the upper and lower byte
+   of the second factor first and their sum next, because a 16 × 16
+   multiplier missed the clock. The end of the fill is signalled with the
+   last write rather than a cycle after it, so the extra stage costs no
+   cycle of the visit.
 2. Correlation. Group g covers positions 4g .. 4g + 3, and its term i reads
    word g + i, so all four lanes use one read. Terms stream back to back,
    L − 1 cycles a group and 2G + 2 groups. The group result is copied on the
@@ -45,9 +52,12 @@ A visit runs these phases one after the other:
    the one being judged, so when a new best appears, ``held`` is exactly the
    best second candidate to its left. Candidates to its right are kept from
    there on. No stored list is searched.
-4. Fine step, once per candidate: 22 cycles, set by the CORDIC's 16
-   iterations, with the division and the eight vertex comparisons running
-   beside it.
+4. Fine step, once per candidate: 38 cycles, set by the CORDIC's 16
+   iterations of two cycles each, with the division and the eight vertex
+   comparisons running beside it. The candidate is copied into a register
+   in the cycle before the step starts, and the peak walk makes its three
+   comparisons side by side. The choice between the two candidates, the
+   walk and the vertex set-up missed the clock by 3.3 ns in one cycle.
 
 Storage
 -------
@@ -99,7 +109,7 @@ result                    figure
 ========================  ==========================================
 runs                      22, both simulators, all passing
 visits against the model  21 a seeded run, all bit-exact
-largest visit             852 cycles (G 8, L_sync 32, two candidates)
+largest visit             884 cycles (G 8, L_sync 32, two candidates)
 synthesis, slow corner    16.28 ns met by the layout estimate, 43,100
                           cells, 7,870 registers, six 64 × 32 macros
 ========================  ==========================================

@@ -264,11 +264,22 @@ module rdm_ra_det
       .second      (second)
   );
 
+  // The candidate is copied in ST_FINE, the cycle before the fine step starts, so that the
+  // choice between the two candidates and the fine step's first comparisons fall in different
+  // cycles.
+  rec_t fine_position;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_FINE) begin
+      fine_position <= cand_index ? second : first;
+    end
+  end
+
   rdm_ra_det_fine u_fine (
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (fine_start),
-      .position(cand_index ? second : first),
+      .position(fine_position),
       .base    (base),
       .done    (fine_done),
       .cand    (fine_cand)

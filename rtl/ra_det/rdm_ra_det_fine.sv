@@ -35,13 +35,22 @@ module rdm_ra_det_fine
   logic [F_W-1:0] f_peak;
   logic [F_W-1:0] f_after;
 
+  logic before_higher;
+  logic after_over_centre;
+  logic after_over_before;
+
+  // The three comparisons run side by side, and the walk only picks among their results.
+  assign before_higher     = position.fwin[1] > position.fwin[2];
+  assign after_over_centre = position.fwin[3] > position.fwin[2];
+  assign after_over_before = position.fwin[3] > position.fwin[1];
+
   always_comb begin
-    peak = 2'd2;
-    if (position.fwin[1] > position.fwin[2]) begin
-      peak = 2'd1;
-    end
-    if (position.fwin[3] > position.fwin[peak]) begin
+    if (before_higher ? after_over_before : after_over_centre) begin
       peak = 2'd3;
+    end else if (before_higher) begin
+      peak = 2'd1;
+    end else begin
+      peak = 2'd2;
     end
     f_before = position.fwin[peak-1];
     f_peak   = position.fwin[peak];
@@ -53,6 +62,8 @@ module rdm_ra_det_fine
   logic        [   F_W-1:0] peak_f_q;
   logic        [   F_W-1:0] after_q;
   logic signed [ CMP_W-1:0] curve;  // 2m - a - c
+  logic        [ CMP_W-1:0] slope_up;  // c - a
+  logic        [ CMP_W-1:0] slope_down;  // a - c
   logic        [ CMP_W-1:0] scaled_slope;  // 16 |c - a|
   logic signed [ CMP_W-1:0] bound;  // (2n - 1) curve
   logic                     after_higher;
@@ -76,26 +87,21 @@ module rdm_ra_det_fine
   logic signed [XY_W-1:0] cordic_x;
   logic signed [XY_W-1:0] cordic_y;
   logic signed [Z_W-1:0] cordic_z;
-  logic signed [XY_W-1:0] x_unused;
-  logic signed [XY_W-1:0] y_unused;
   logic signed [Z_W-1:0] angle;
   logic signed [Z_W-1:0] rounded;
 
-  rdm_ddet_cordic #(
+  rdm_ra_det_cordic #(
       .XY_W(XY_W),
       .Z_W (Z_W)
   ) u_cordic (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (cordic_start),
-      .vectoring(1'b1),
-      .x_in     (cordic_x),
-      .y_in     (cordic_y),
-      .z_in     (cordic_z),
-      .done     (cordic_done),
-      .x_out    (x_unused),
-      .y_out    (y_unused),
-      .z_out    (angle)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(cordic_start),
+      .x_in (cordic_x),
+      .y_in (cordic_y),
+      .z_in (cordic_z),
+      .done (cordic_done),
+      .z_out(angle)
   );
 
   // Half a turn first when the vector points left, so the micro-rotations converge.
@@ -166,16 +172,20 @@ module rdm_ra_det_fine
       metric_q     <= (position.total == '0) ? '0 :
           (position.fwin[2] >= position.total) ? METRIC_W'(METRIC_FULL) : '0;
     end else if (state == ST_RUN && step != STEP_W'(DIV_STEPS)) begin
-      // The parabola is set up in step 0 from the registered window, for timing, and its
-      // FINE_STEPS comparisons follow in steps 1 on, well inside the division.
+      // The parabola is set up in steps 0 and 1 from the registered window, for timing: the
+      // slope's sign and differences and 2m - a first, the choice of slope and the curvature
+      // next. Its FINE_STEPS comparisons follow in steps 2 on, well inside the division.
       if (step == '0) begin
-        curve <= (CMP_W'(peak_f_q) << 1) - CMP_W'(before_q) - CMP_W'(after_q);
-        scaled_slope <= (after_q > before_q ? CMP_W'(after_q - before_q) :
-                                              CMP_W'(before_q - after_q)) << 4;
-        bound <= (CMP_W'(peak_f_q) << 1) - CMP_W'(before_q) - CMP_W'(after_q);
+        curve <= (CMP_W'(peak_f_q) << 1) - CMP_W'(before_q);
         after_higher <= after_q > before_q;
+        slope_up <= CMP_W'(after_q - before_q);
+        slope_down <= CMP_W'(before_q - after_q);
+      end else if (step == STEP_W'(1)) begin
+        curve <= curve - CMP_W'(after_q);
+        bound <= curve - CMP_W'(after_q);
+        scaled_slope <= (after_higher ? slope_up : slope_down) << 4;
       end else begin
-        if (step <= STEP_W'(FINE_STEPS) && curve > 0 && $signed(scaled_slope) >= bound) begin
+        if (step <= STEP_W'(FINE_STEPS + 1) && curve > 0 && $signed(scaled_slope) >= bound) begin
           fraction <= fraction + 1'b1;
         end
         bound <= bound + (curve <<< 1);

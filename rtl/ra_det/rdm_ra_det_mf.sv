@@ -22,6 +22,8 @@ module rdm_ra_det_mf
   localparam int unsigned GROUPS = (HALF + 1 + 2) / 3;  // three products a group
   localparam int unsigned PRE_W = X_W + 1;
   localparam int unsigned PROD_W = 2 * Y_W;
+  localparam int unsigned BYTE = 8;  // low part of the second factor
+  localparam int unsigned PART_W = Y_W + BYTE + 1;
   localparam int unsigned OUT_CNT_W = $clog2(OUTPUTS_MAX + 1);
   localparam int unsigned FILL_W = $clog2(TAPS);
   localparam int RAILS = 2;
@@ -29,8 +31,8 @@ module rdm_ra_det_mf
   // SAMPLE WINDOW
   logic signed [X_W-1:0] window[RAILS][TAPS];
   logic [FILL_W-1:0] fill;  // samples held, up to TAPS - 1
-  logic [7:0] valid_pipe;
-  logic [7:0] last_pipe;
+  logic [8:0] valid_pipe;
+  logic [8:0] last_pipe;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -57,8 +59,8 @@ module rdm_ra_det_mf
       valid_pipe <= '0;
       last_pipe  <= '0;
     end else begin
-      valid_pipe <= {valid_pipe[6:0], in_valid && fill == FILL_W'(TAPS - 1)};
-      last_pipe  <= {last_pipe[6:0], in_valid && in_last};
+      valid_pipe <= {valid_pipe[7:0], in_valid && fill == FILL_W'(TAPS - 1)};
+      last_pipe  <= {last_pipe[7:0], in_valid && in_last};
     end
   end
 
@@ -104,7 +106,40 @@ module rdm_ra_det_mf
   end
 
   // DIFFERENTIAL PRODUCT
+  // Each product takes two stages, the first factor times the upper and the lower byte of the
+  // second, then their sum, because a 16 x 16 multiplier does not fit one cycle.
+  function automatic logic signed [PART_W-1:0] part_high(logic signed [Y_W-1:0] a,
+                                                         logic signed [Y_W-BYTE-1:0] b_high);
+    logic signed [PART_W-1:0] wide_a;
+    logic signed [PART_W-1:0] wide_b;
+    wide_a = PART_W'(a);
+    wide_b = PART_W'(b_high);
+    return wide_a * wide_b;
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] part_low(logic signed [Y_W-1:0] a,
+                                                        logic [BYTE-1:0] b_low);
+    logic signed [PART_W-1:0] wide_a;
+    logic signed [PART_W-1:0] wide_b;
+    wide_a = PART_W'(a);
+    wide_b = $signed(PART_W'(b_low));
+    return wide_a * wide_b;
+  endfunction
+
+  function automatic logic signed [PROD_W-1:0] part_sum(logic signed [PART_W-1:0] high,
+                                                        logic signed [PART_W-1:0] low);
+    return (PROD_W'(high) <<< BYTE) + PROD_W'(low);
+  endfunction
+
   logic signed [      Y_W-1:0] delayed     [RAILS][4];  // y one to four outputs back
+  logic signed [   PART_W-1:0] high_rr;
+  logic signed [   PART_W-1:0] high_ii;
+  logic signed [   PART_W-1:0] high_ir;
+  logic signed [   PART_W-1:0] high_ri;
+  logic signed [   PART_W-1:0] low_rr;
+  logic signed [   PART_W-1:0] low_ii;
+  logic signed [   PART_W-1:0] low_ir;
+  logic signed [   PART_W-1:0] low_ri;
   logic signed [   PROD_W-1:0] cross_rr;
   logic signed [   PROD_W-1:0] cross_ii;
   logic signed [   PROD_W-1:0] cross_ir;
@@ -112,6 +147,7 @@ module rdm_ra_det_mf
   logic signed [      D_W-1:0] d_re;
   logic signed [      D_W-1:0] d_im;
   logic        [OUT_CNT_W-1:0] out_count;
+  logic        [OUT_CNT_W-1:0] part_index;
   logic        [OUT_CNT_W-1:0] cross_index;
   logic        [OUT_CNT_W-1:0] d_index;
 
@@ -134,13 +170,24 @@ module rdm_ra_det_mf
 
   always_ff @(posedge clk) begin
     if (valid_pipe[5]) begin
-      cross_rr    <= PROD_W'(y[0]) * PROD_W'(delayed[0][3]);
-      cross_ii    <= PROD_W'(y[1]) * PROD_W'(delayed[1][3]);
-      cross_ir    <= PROD_W'(y[1]) * PROD_W'(delayed[0][3]);
-      cross_ri    <= PROD_W'(y[0]) * PROD_W'(delayed[1][3]);
-      cross_index <= out_count;
+      high_rr    <= part_high(y[0], delayed[0][3][Y_W-1:BYTE]);
+      high_ii    <= part_high(y[1], delayed[1][3][Y_W-1:BYTE]);
+      high_ir    <= part_high(y[1], delayed[0][3][Y_W-1:BYTE]);
+      high_ri    <= part_high(y[0], delayed[1][3][Y_W-1:BYTE]);
+      low_rr     <= part_low(y[0], delayed[0][3][BYTE-1:0]);
+      low_ii     <= part_low(y[1], delayed[1][3][BYTE-1:0]);
+      low_ir     <= part_low(y[1], delayed[0][3][BYTE-1:0]);
+      low_ri     <= part_low(y[0], delayed[1][3][BYTE-1:0]);
+      part_index <= out_count;
     end
     if (valid_pipe[6]) begin
+      cross_rr    <= part_sum(high_rr, low_rr);
+      cross_ii    <= part_sum(high_ii, low_ii);
+      cross_ir    <= part_sum(high_ir, low_ir);
+      cross_ri    <= part_sum(high_ri, low_ri);
+      cross_index <= part_index;
+    end
+    if (valid_pipe[7]) begin
       d_re    <= D_W'(((PROD_W + 1)'(cross_rr) + (PROD_W + 1)'(cross_ii)) >>> D_SHIFT);
       d_im    <= D_W'(((PROD_W + 1)'(cross_ir) - (PROD_W + 1)'(cross_ri)) >>> D_SHIFT);
       d_index <= cross_index;
@@ -162,7 +209,7 @@ module rdm_ra_det_mf
   assign lane = d_index[1:0];
 
   always_ff @(posedge clk) begin
-    if (valid_pipe[7]) begin
+    if (valid_pipe[8]) begin
       staged[lane] <= {d_im, d_re};
     end
   end
@@ -173,15 +220,10 @@ module rdm_ra_det_mf
     end
   end
 
-  assign wr_en   = valid_pipe[7] && (lane == 2'd3 || last_pipe[7]);
+  // written comes with the last write rather than a cycle after it, which wins back the cycle
+  // of the product's second stage, so the correlation still starts two cycles after that write.
+  assign wr_en   = valid_pipe[8] && (lane == 2'd3 || last_pipe[8]);
   assign wr_addr = WORD_ADDR_W'(d_index >> 2);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      written <= 1'b0;
-    end else begin
-      written <= valid_pipe[7] && last_pipe[7];
-    end
-  end
+  assign written = valid_pipe[8] && last_pipe[8];
 
 endmodule
