@@ -28,6 +28,14 @@ strobe, read-only, apply state and bank lock checks are made and where
 shadow writes, counter clears and IRQ writes take effect. PREADY is a
 registered state, so every access has one wait cycle at least.
 
+PADDR, PWRITE, PWDATA and PSTRB are registered in the setup phase, which APB
+requires before every access phase and in which it already holds them at
+their access values. The decode then starts from flops. Taken from the ports
+in the access phase, behind an input delay of 6.5 ns, the read data mux,
+the shadow writes and the counter clears missed the clock by up to 0.2 ns.
+The checker asserts that every access phase follows a setup phase and that
+the request does not change between the two.
+
 ===================  ====================================================
 access               completes in
 ===================  ====================================================
@@ -55,6 +63,12 @@ stage    work
 
 The bound and the period are exact for every field value, with 26 and 28
 bits, so a field out of range can never wrap into an admitted set.
+
+PAGES_USED sums a charge per carrier in one cycle. Each charge is the largest
+of the active quota, the previous quota while the carrier drains, the held
+pages and, in PENDING, the shadow quota. We compare the four terms pairwise
+side by side instead of chaining maxima through ``in_force``, because the
+chain and the sum missed the clock by 0.7 ns.
 
 Apply
 -----

@@ -103,6 +103,7 @@ module rdm_ra_ctrl #(
   logic            [     NUM_CAR-1:0] busy;
   logic            [     BOUND_W-1:0] active_bound [NUM_CAR];
   logic            [  PAGE_CNT_W-1:0] in_force     [NUM_CAR];
+  logic            [  PAGE_CNT_W-1:0] prev_force   [NUM_CAR];
   logic            [  PAGE_CNT_W-1:0] held         [NUM_CAR];
   logic            [RA_BANKS_MAX-1:0] bank_locked;
   logic                               misorder;
@@ -137,6 +138,7 @@ module rdm_ra_ctrl #(
       .marker      (marker),
       .active_bound(active_bound),
       .in_force    (in_force),
+      .prev_force  (prev_force),
       .bank_locked (bank_locked),
       .misorder    (misorder)
   );
@@ -184,6 +186,7 @@ module rdm_ra_ctrl #(
       .active      (active),
       .active_bound(active_bound),
       .in_force    (in_force),
+      .prev_force  (prev_force),
       .held        (held),
       .done        (admit_done),
       .ok          (admit_ok),

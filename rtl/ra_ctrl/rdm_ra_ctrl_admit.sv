@@ -18,6 +18,7 @@ module rdm_ra_ctrl_admit #(
     input rdm_ra_pkg::ra_cfg_t                                                active      [NUM_CAR],
     input logic                             [   rdm_ra_ctrl_pkg::BOUND_W-1:0] active_bound[NUM_CAR],
     input logic                             [rdm_ra_ctrl_pkg::PAGE_CNT_W-1:0] in_force    [NUM_CAR],
+    input logic                             [rdm_ra_ctrl_pkg::PAGE_CNT_W-1:0] prev_force  [NUM_CAR],
     input logic                             [rdm_ra_ctrl_pkg::PAGE_CNT_W-1:0] held        [NUM_CAR],
 
     output logic                                   done,       // five cycles after start
@@ -231,17 +232,44 @@ module rdm_ra_ctrl_admit #(
   assign bound = s4_bound;
 
   // POOL PAGES CHARGED
+  // The charge is the largest of four terms, the active quota and the previous one making up
+  // in_force. All six comparisons run side by side, because a chain of maxima ahead of the sum
+  // does not fit the cycle.
+  function automatic logic [PAGE_CNT_W-1:0] page_max4(
+      logic [PAGE_CNT_W-1:0] a, logic [PAGE_CNT_W-1:0] b, logic [PAGE_CNT_W-1:0] c,
+      logic [PAGE_CNT_W-1:0] d);
+    logic a_b;
+    logic a_c;
+    logic a_d;
+    logic b_c;
+    logic b_d;
+    logic c_d;
+    a_b = a >= b;
+    a_c = a >= c;
+    a_d = a >= d;
+    b_c = b >= c;
+    b_d = b >= d;
+    c_d = c >= d;
+    if (a_b && a_c && a_d) return a;
+    if (b_c && b_d) return b;
+    if (c_d) return c;
+    return d;
+  endfunction
+
   logic [SUM_W-1:0] used_sum;
 
   always_comb begin
     used_sum = '0;
     for (int car = 0; car < NUM_CAR; car++) begin
-      if (state[car] == RAP_PENDING) begin
-        used_sum = used_sum + SUM_W'(page_max(page_max(in_force[car], held[car]),
-                                              quota_of(shadow[car].enable, shadow[car].quota)));
-      end else begin
-        used_sum = used_sum + SUM_W'(page_max(in_force[car], held[car]));
-      end
+      used_sum = used_sum + SUM_W'(page_max4(
+        quota_of(
+          active[car].enable, active[car].quota
+        ),
+        prev_force[car],
+        held[car],
+        (state[car] == RAP_PENDING) ? quota_of(
+          shadow[car].enable, shadow[car].quota) : '0
+      ));
     end
   end
 

@@ -32,6 +32,7 @@ module rdm_ra_ctrl_apply #(
     output logic [NUM_CAR-1:0] marker,
     output logic [rdm_ra_ctrl_pkg::BOUND_W-1:0] active_bound[NUM_CAR],
     output logic [rdm_ra_ctrl_pkg::PAGE_CNT_W-1:0] in_force[NUM_CAR],
+    output logic [rdm_ra_ctrl_pkg::PAGE_CNT_W-1:0] prev_force[NUM_CAR],  // previous quota, 0 once drained
     output logic [rdm_ra_pkg::RA_BANKS_MAX-1:0] bank_locked,
     output logic misorder
 );
@@ -145,6 +146,8 @@ module rdm_ra_ctrl_apply #(
         in_force[car] = prev_quota;
       end
     end
+
+    assign prev_force[car] = prev_live ? prev_quota : '0;
 
     assign marker[car] = marker_wait || inject_due[car];
   end

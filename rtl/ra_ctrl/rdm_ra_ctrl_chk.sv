@@ -8,6 +8,10 @@ module rdm_ra_ctrl_chk #(
     input logic rst_n,
     input logic psel,
     input logic penable,
+    input logic pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
     input logic pready,
     input logic pslverr,
     input logic [31:0] prdata,
@@ -64,6 +68,16 @@ module rdm_ra_ctrl_chk #(
   a_response_known :
   assert property (pready |-> !$isunknown({pslverr, prdata}))
   else $error("rdm_ra_ctrl: unknown read data or error at PREADY");
+
+  // The request is taken in the setup phase, so every access must follow one with the same
+  // request.
+  a_setup_first :
+  assert property (psel && penable && !$past(penable) |-> $past(psel))
+  else $error("rdm_ra_ctrl: access phase without a setup phase");
+
+  a_request_stable :
+  assert property (psel && penable |-> $stable({paddr, pwrite, pwdata, pstrb}))
+  else $error("rdm_ra_ctrl: request changed between setup and access");
 
   a_coef_held :
   assert property (coef_req && !coef_ack |=> coef_req)

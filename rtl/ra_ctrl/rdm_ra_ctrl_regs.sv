@@ -91,6 +91,23 @@ module rdm_ra_ctrl_regs #(
 
   assign access = psel && penable && (apb_state == ST_IDLE);
 
+  // SETUP PHASE
+  // The request is taken in the setup phase, in which APB already holds it stable, so that the
+  // first access cycle decodes registers and not ports that arrive late in the cycle.
+  logic [15:0] setup_addr;
+  logic        setup_write;
+  logic [31:0] setup_wdata;
+  logic [ 3:0] setup_strb;
+
+  always_ff @(posedge clk) begin
+    if (psel && !penable) begin
+      setup_addr  <= paddr;
+      setup_write <= pwrite;
+      setup_wdata <= pwdata;
+      setup_strb  <= pstrb;
+    end
+  end
+
   // ADDRESS DECODE
   typedef struct packed {
     logic [10:0] upper;
@@ -135,9 +152,9 @@ module rdm_ra_ctrl_regs #(
   logic                          is_counter;
   logic         [   INDEX_W-1:0] counter_index;
 
-  assign global_addr = paddr;
-  assign coef_addr = paddr;
-  assign car_addr = paddr;
+  assign global_addr = setup_addr;
+  assign coef_addr = setup_addr;
+  assign car_addr = setup_addr;
   assign global_word = global_addr.word;
   assign car_word = car_addr.word;
   assign car_idx = (NUM_CAR > 1) ? IDX_W'(car_addr.car) : '0;
@@ -166,7 +183,7 @@ module rdm_ra_ctrl_regs #(
   // verilator lint_on UNUSEDSIGNAL
   logic            [IDX_W-1:0] cmd_idx;
 
-  assign command = pwdata;
+  assign command = setup_wdata;
   assign cmd_idx = (NUM_CAR > 1) ? IDX_W'(command.car) : '0;
 
   // CARRIER SELECT
@@ -234,7 +251,7 @@ module rdm_ra_ctrl_regs #(
   logic refused;
   logic cmd_refused_now;
 
-  assign is_command = (area == AREA_GLOBAL) && (global_word == RG_COMMAND) && pwrite;
+  assign is_command = (area == AREA_GLOBAL) && (global_word == RG_COMMAND) && setup_write;
 
   always_comb begin
     read_only = 1'b0;
@@ -249,8 +266,8 @@ module rdm_ra_ctrl_regs #(
     refused = 1'b0;
     if (area == AREA_NONE) begin
       refused = 1'b1;
-    end else if (pwrite) begin
-      if (pstrb != 4'hF || read_only) begin
+    end else if (setup_write) begin
+      if (setup_strb != 4'hF || read_only) begin
         refused = 1'b1;
       end else if (area == AREA_SHADOW && sel_state == RAP_PENDING) begin
         refused = 1'b1;
@@ -273,13 +290,13 @@ module rdm_ra_ctrl_regs #(
   logic write_now;
   logic global_write;
 
-  assign write_now    = access && !refused && pwrite;
+  assign write_now    = access && !refused && setup_write;
   assign global_write = write_now && (area == AREA_GLOBAL);
 
   assign shadow_wr_en = write_now && (area == AREA_SHADOW);
   assign shadow_car   = car_idx;
   assign shadow_word  = car_word[2:0];
-  assign shadow_wdata = pwdata;
+  assign shadow_wdata = setup_wdata;
 
   assign clear_valid = write_now && (area == AREA_CARRIER) && is_counter;
   assign clear_car   = car_idx;
@@ -301,8 +318,8 @@ module rdm_ra_ctrl_regs #(
 
   always_ff @(posedge clk) begin
     if (access) begin
-      req_write <= pwrite;
-      req_wdata <= pwdata;
+      req_write <= setup_write;
+      req_wdata <= setup_wdata;
       req_bank  <= coef_addr.bank;
       req_tap   <= coef_addr.tap;
       req_car   <= cmd_idx;
@@ -344,7 +361,7 @@ module rdm_ra_ctrl_regs #(
             end else if (area == AREA_COEF) begin
               apb_state <= ST_COEF;
             end else begin
-              done_rdata <= pwrite ? '0 : register_value();
+              done_rdata <= setup_write ? '0 : register_value();
               apb_state  <= ST_DONE;
             end
           end
@@ -438,10 +455,10 @@ module rdm_ra_ctrl_regs #(
   logic                refuse_event;
 
   assign refuse_event = pready && req_command && done_error;
-  assign irq_clear = (global_write && global_word == RG_IRQ_STATUS) ? pwdata[RA_IRQ_W-1:0] : '0;
+  assign irq_clear = (global_write && global_word == RG_IRQ_STATUS) ? setup_wdata[RA_IRQ_W-1:0] : '0;
   assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
   assign irq_enable_next = (global_write && global_word == RG_IRQ_ENABLE) ?
-                           pwdata[RA_IRQ_W-1:0] : irq_enable;
+                           setup_wdata[RA_IRQ_W-1:0] : irq_enable;
 
   always_comb begin
     irq_set                           = '0;
