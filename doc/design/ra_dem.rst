@@ -48,11 +48,16 @@ Demodulator
 The demodulator accepts a command, offers OPEN to the decoder and starts the
 front end in the next cycle. For each symbol two 16 × 16 multipliers take
 the six products of the differential product and the energy in three
-cycles. The energy of the first 16 symbols sets the scale before the first
-payload symbol arrives, because every sync word is at least 16 symbols long.
-Payload products are rounded by the scale, saturated to 13 bits and limited
-by the detector's angle-keeping limiter (``rdm_ddet_limit``), then written
-into the burst deinterleaver 9 cycles after their symbol.
+cycles. Each multiplier has two stages, the first factor times the upper and
+the lower byte of the second and then their sum, and the two squares are
+summed a cycle before they enter the energy. Both were needed because a
+16 × 16 multiplier in one cycle missed the clock, and the three-input energy
+sum came within 0.4 ns of it. The energy of the first 16 symbols sets the
+scale before the first payload symbol arrives, because every sync word is at
+least 16 symbols long, with one cycle to spare. Payload products are rounded
+by the scale, saturated to 13 bits and limited by the detector's
+angle-keeping limiter (``rdm_ddet_limit``), then written into the burst
+deinterleaver 10 cycles after their symbol.
 
 The deinterleaver is a 512 × 16 two-port RAM behind ``rdm_ram_2p`` with the
 output register, which gives the decoder its data two cycles after the
@@ -60,8 +65,8 @@ address. Bursts alternate between the halves. After the last payload word
 is written the demodulator offers BLOCK and then CLOSE, and asserts ``done``
 in the cycle after CLOSE is taken.
 
-A command takes 4·K + 75 cycles with a decoder that takes every job at once,
-587 cycles at the largest burst (K = 128). The budget is
+A command takes 4·K + 76 cycles with a decoder that takes every job at once,
+588 cycles at the largest burst (K = 128). The budget is
 ``T_DEM = 8·L_S + 512`` cycles, at least 896 for any admitted configuration.
 
 Timing and area

@@ -14,6 +14,8 @@ module rdm_ra_dem
   localparam int unsigned FE_W = 16;
   localparam int unsigned SYM_W = 8;
   localparam int unsigned PROD_W = 2 * FE_W;
+  localparam int unsigned BYTE = 8;  // low part of the second factor
+  localparam int unsigned PART_W = FE_W + BYTE + 1;
   localparam int unsigned DIFF_W = 2 * FE_W;  // both products together stay below 2^31
   localparam int unsigned ENERGY_W = 35;
   localparam int unsigned ENERGY_SYMS = 16;  // sync symbols in the energy
@@ -173,12 +175,32 @@ module rdm_ra_dem
   // DIFFERENTIAL PRODUCTS AND ENERGY
   // A symbol comes every 4 cycles, so two multipliers take its six products in three steps. The
   // operands are registered a step ahead, because the step select in front of the multipliers
-  // missed the clock.
+  // missed the clock. Each multiplier takes two stages, the first factor times the upper and the
+  // lower byte of the second and then their sum, because a 16 x 16 multiplier does not fit one
+  // cycle either.
+  function automatic logic signed [PART_W-1:0] part_high(logic signed [FE_W-1:0] a,
+                                                         logic signed [FE_W-BYTE-1:0] b_high);
+    logic signed [PART_W-1:0] wide_a;
+    logic signed [PART_W-1:0] wide_b;
+    wide_a = PART_W'(a);
+    wide_b = PART_W'(b_high);
+    return wide_a * wide_b;
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] part_low(logic signed [FE_W-1:0] a,
+                                                        logic [BYTE-1:0] b_low);
+    logic signed [PART_W-1:0] wide_a;
+    logic signed [PART_W-1:0] wide_b;
+    wide_a = PART_W'(a);
+    wide_b = $signed(PART_W'(b_low));
+    return wide_a * wide_b;
+  endfunction
+
   logic signed [    FE_W-1:0] cur_i;
   logic signed [    FE_W-1:0] cur_q;
   logic signed [    FE_W-1:0] prev_i;
   logic signed [    FE_W-1:0] prev_q;
-  logic        [         4:0] step;  // one-hot, steps 0 to 4 of the symbol
+  logic        [         6:0] step;  // one-hot, steps 0 to 6 of the symbol
   logic                       payload;
   logic                       in_energy;
   logic                       payload_late;  // the symbol's flags once the next one arrives
@@ -187,17 +209,22 @@ module rdm_ra_dem
   logic signed [    FE_W-1:0] right_a;
   logic signed [    FE_W-1:0] left_b;
   logic signed [    FE_W-1:0] right_b;
+  logic signed [  PART_W-1:0] high_a;
+  logic signed [  PART_W-1:0] low_a;
+  logic signed [  PART_W-1:0] high_b;
+  logic signed [  PART_W-1:0] low_b;
   logic signed [  PROD_W-1:0] prod_a;
   logic signed [  PROD_W-1:0] prod_b;
   logic signed [  DIFF_W-1:0] diff_i;
   logic signed [  DIFF_W-1:0] diff_q;
+  logic        [  DIFF_W-1:0] power;  // the two squares of the symbol
   logic        [ENERGY_W-1:0] energy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step <= '0;
     end else begin
-      step <= {step[3:0], front_valid};
+      step <= {step[5:0], front_valid};
     end
   end
 
@@ -237,16 +264,22 @@ module rdm_ra_dem
 
   always_ff @(posedge clk) begin
     if (step[1] || step[2] || step[3]) begin
-      prod_a <= left_a * right_a;
-      prod_b <= left_b * right_b;
+      high_a <= part_high(left_a, right_a[FE_W-1:BYTE]);
+      low_a  <= part_low(left_a, right_a[BYTE-1:0]);
+      high_b <= part_high(left_b, right_b[FE_W-1:BYTE]);
+      low_b  <= part_low(left_b, right_b[BYTE-1:0]);
+    end
+    if (step[2] || step[3] || step[4]) begin
+      prod_a <= (PROD_W'(high_a) <<< BYTE) + PROD_W'(low_a);
+      prod_b <= (PROD_W'(high_b) <<< BYTE) + PROD_W'(low_b);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (step[2]) begin
+    if (step[3]) begin
       diff_i <= prod_a + prod_b;
     end
-    if (step[3]) begin
+    if (step[4]) begin
       diff_q <= prod_a - prod_b;
     end
   end
@@ -254,8 +287,16 @@ module rdm_ra_dem
   always_ff @(posedge clk) begin
     if (accept) begin
       energy <= '0;
-    end else if (step[4] && in_energy_late) begin
-      energy <= energy + ENERGY_W'(unsigned'(prod_a)) + ENERGY_W'(unsigned'(prod_b));
+    end else if (step[6] && in_energy_late) begin
+      energy <= energy + ENERGY_W'(power);
+    end
+  end
+
+  // The squares are summed a step ahead of the energy, because a three-input sum of its width
+  // barely fits the cycle.
+  always_ff @(posedge clk) begin
+    if (step[5]) begin
+      power <= DIFF_W'(unsigned'(prod_a)) + DIFF_W'(unsigned'(prod_b));
     end
   end
 
@@ -310,12 +351,12 @@ module rdm_ra_dem
     if (!rst_n) begin
       norm <= '0;
     end else begin
-      norm <= {norm[2:0], step[4] && payload_late};
+      norm <= {norm[2:0], step[5] && payload_late};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (step[4]) begin
+    if (step[5]) begin
       round_i <= ROUND_W'(diff_i) + round_add;
       round_q <= ROUND_W'(diff_q) + round_add;
     end
