@@ -172,17 +172,16 @@ module rdm_ra_det_fine
       metric_q     <= (position.total == '0) ? '0 :
           (position.fwin[2] >= position.total) ? METRIC_W'(METRIC_FULL) : '0;
     end else if (state == ST_RUN && step != STEP_W'(DIV_STEPS)) begin
-      // The parabola is set up in steps 0 and 1 from the registered window, for timing: the
-      // slope's sign and differences and 2m - a first, the choice of slope and the curvature
-      // next. Its FINE_STEPS comparisons follow in steps 2 on, well inside the division.
+      // The parabola is set up in steps 0 and 1 from the registered window, the slope's sign
+      // and differences first and the choice between them next, for timing. Its FINE_STEPS
+      // comparisons follow in steps 2 on, well inside the division.
       if (step == '0) begin
-        curve <= (CMP_W'(peak_f_q) << 1) - CMP_W'(before_q);
+        curve <= (CMP_W'(peak_f_q) << 1) - CMP_W'(before_q) - CMP_W'(after_q);
+        bound <= (CMP_W'(peak_f_q) << 1) - CMP_W'(before_q) - CMP_W'(after_q);
         after_higher <= after_q > before_q;
         slope_up <= CMP_W'(after_q - before_q);
         slope_down <= CMP_W'(before_q - after_q);
       end else if (step == STEP_W'(1)) begin
-        curve <= curve - CMP_W'(after_q);
-        bound <= curve - CMP_W'(after_q);
         scaled_slope <= (after_higher ? slope_up : slope_down) << 4;
       end else begin
         if (step <= STEP_W'(FINE_STEPS + 1) && curve > 0 && $signed(scaled_slope) >= bound) begin
