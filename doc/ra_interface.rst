@@ -60,6 +60,12 @@ lack of SIC time. Below it, samples can be lost to input overrun, and
 SAMPLE_COUNT plus OVERRUN_COUNT, modulo 2^32, equals the samples presented
 since reset while OVERRUN_COUNT is not cleared.
 
+APB transfers
+-------------
+
+The block takes ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` in the setup
+phase of a transfer, and they must not change until the transfer completes.
+
 APB errors
 ----------
 

@@ -750,7 +750,7 @@ next visit is accepted. The SIC port is read only between acceptance and
 The cycles from the accepting edge to the cycle in which ``visit.done`` is
 high are exactly::
 
-   T = (8G + 4L + 33) + (2G + 2)·(L − 1) + 25 + 22·count
+   T = (8G + 4L + 33) + (2G + 2)·(L − 1) + 25 + 38·count
 
 The first term is the window reads, the second the correlation of the
 positions in groups of four (one term a cycle, L − 1 terms a group), and the
@@ -760,15 +760,15 @@ on L_S or on the samples beyond ``count``.
 =========================  ===========  ======================================
 case                       T, cycles    budget 8·L_S + 1,024
 =========================  ===========  ======================================
-G 8, L 32, two candidates  852          1,552 at L_S = 66, the smallest slot
+G 8, L 32, two candidates  884          1,552 at L_S = 66, the smallest slot
                                         that admits G 8 and L 32
 G 8, L 32, no candidate    808          1,552
-G 0, L 16, one candidate   174          1,408 at L_S = 48
+G 0, L 16, one candidate   190          1,408 at L_S = 48
 =========================  ===========  ======================================
 
-852 cycles is the largest T of any admitted configuration, and it is below
+884 cycles is the largest T of any admitted configuration, and it is below
 the smallest budget (1,408 cycles at L_S = 48), so the detector meets its
-budget with at least 556 cycles to spare. The unit testbench measured these
+budget with at least 524 cycles to spare. The unit testbench measured these
 counts, and the bound checker asserts the budget on every visit.
 
 Accuracy
@@ -1046,8 +1046,8 @@ reads), and never writes it. A reset ends the command in flight with no
 further job or ``done``. The decoder's queue then holds whatever jobs were
 already taken, and the half restarts at 0.
 
-With a decoder that takes every job at once, a command takes 4·K + 75 cycles
-from acceptance to ``done``, at most 587 cycles at K = 128. The budget is
+With a decoder that takes every job at once, a command takes 4·K + 76 cycles
+from acceptance to ``done``, at most 588 cycles at K = 128. The budget is
 ``T_DEM = 8·L_S + 512`` cycles, at least 896 because K ≤ L_S.
 
 Fixed-point check
