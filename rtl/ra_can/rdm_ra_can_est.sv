@@ -167,14 +167,20 @@ module rdm_ra_can_est
   logic [SEG_IDX_W-1:0] whole_last;
   logic [SEG_IDX_W-1:0] e2_seg;
   logic                 e2_tail;
+  logic                 e2_past_tail;
+  logic [     RC_W+1:0] tail_start;  // first index of the last segment
+  logic [     RC_W+1:0] tail_after;  // where a whole last segment would end
 
   assign payload_count = (RC_W + 1)'(last_index) + (RC_W + 1)'(1);
   assign whole_count = payload_count >> shift;
   assign whole_last = whole_count == '0 ? '0 : SEG_IDX_W'(whole_count - (RC_W + 1)'(1));
   assign e2_seg = SEG_IDX_W'(e2_index >> shift);
-  assign e2_tail = kind == PASS_GAIN && e2_seg >= gain_last;
+
+  // The tail bounds are compared as indices, so no shifter lies ahead of the segment sum.
+  assign e2_tail = kind == PASS_GAIN && (RC_W + 2)'(e2_index) >= tail_start;
+  assign e2_past_tail = kind == PASS_GAIN && (RC_W + 2)'(e2_index) >= tail_after;
   assign rounding = (SUM_W'(1) << shift) >>> 1;
-  assign seg_first = (SUM_W'(e2_index) & seg_mask) == '0 && !(e2_tail && e2_seg != gain_last);
+  assign seg_first = (SUM_W'(e2_index) & seg_mask) == '0 && !e2_past_tail;
   assign seg_end = ((SUM_W'(e2_index) & seg_mask) == seg_mask && !e2_tail) ||
       (RC_W'(e2_index) == last_index);
   assign acc_next_re = seg_first ? SUM_W'(e2_x) : acc_re + SUM_W'(e2_x);
@@ -427,6 +433,8 @@ module rdm_ra_can_est
         gain_imag  <= 1'b0;
         last_len   <= payload_count - ((RC_W + 1)'(whole_last) << shift);
         gain_last  <= whole_last;
+        tail_start <= (RC_W + 2)'(whole_last) << shift;
+        tail_after <= ((RC_W + 2)'(whole_last) + (RC_W + 2)'(1)) << shift;
       end
       CMD_GAIN_LAST: recip_den <= last_len;
       CMD_GAIN_PAIR: begin
