@@ -119,6 +119,13 @@ module rdm_ra_det_chk
   endproperty
   assert property (p_ram_phases);
 
+  // POSITIONS ONLY IN A VISIT
+  // A position left in the correlator by a reset would reach the choice after the reset ends.
+  property p_positions_in_visit;
+    @(posedge clk) disable iff (!rst_n) pos_valid |-> busy;
+  endproperty
+  assert property (p_positions_in_visit);
+
   // POSITIONS ARRIVE IN ORDER
   property p_positions_ascend;
     @(posedge clk) disable iff (!rst_n) pos_valid && $past(

@@ -274,8 +274,11 @@ module tb_ra_det;
     });
   endtask
 
-  // Returns 0 when a reset cut the visit short.
-  task automatic run_visit(string name, visit_t v, int reset_at);
+  // A reset after reset_at cycles cuts the visit short, and the visit is offered again gap cycles
+  // after the reset ends.
+  int visit_cycles;
+
+  task automatic run_visit(string name, visit_t v, int reset_at, int gap);
     int cycles;
     int budget;
     budget = T_DET_PER_LS * slot_len + T_DET_BASE;
@@ -294,8 +297,8 @@ module tb_ra_det;
         rst_n = 1'b0;
         repeat (rng.range(1, 4)) @(negedge clk);
         rst_n = 1'b1;
-        // The visit is offered again in the first cycle after the reset.
-        run_visit(name, v, -1);
+        repeat (gap) @(negedge clk);
+        run_visit(name, v, -1, 0);
         return;
       end
       if (cycles > budget + TIMEOUT_MARGIN) $fatal(1, "%s slot %0d: no done", name, v.slot);
@@ -305,6 +308,7 @@ module tb_ra_det;
     if (cycles > budget)
       fail($sformatf("%s slot %0d: %0d cycles, budget %0d", name, v.slot, cycles, budget));
     $display("%s slot %0d: %0d candidates in %0d cycles", name, v.slot, visit.count, cycles);
+    visit_cycles = cycles;
     if (cycles > worst_cycles) begin
       worst_cycles = cycles;
       worst_budget = budget;
@@ -317,6 +321,7 @@ module tb_ra_det;
   initial begin
     string dir;
     string only;
+    bit sweep;
     string names[$];
     int seed;
     int fd;
@@ -331,7 +336,9 @@ module tb_ra_det;
     idle_inputs();
     frame_size = 0;
 
-    if ($value$plusargs("case=%s", only)) begin
+    // A sweep run names its case with +sweep= and ignores +case=.
+    sweep = $value$plusargs("sweep=%s", only);
+    if (sweep || $value$plusargs("case=%s", only)) begin
       names.push_back(only);
       reset_visit = -1;
     end else begin
@@ -354,8 +361,21 @@ module tb_ra_det;
     foreach (names[n]) begin
       read_case({dir, "/", names[n], ".txt"});
       foreach (visits[k]) begin
-        run_visit(names[n], visits[k], (visit_number == reset_visit) ? rng.range(2, 400) : -1);
+        // The seeded runs offer the visit again in the first cycle after their reset.
+        run_visit(names[n], visits[k], (visit_number == reset_visit) ? rng.range(2, 400) : -1, 0);
         visit_number++;
+
+        // RESET SWEEP
+        // A reset after every cycle of the visit, with a wait of 0 to 7 cycles before the visit
+        // is offered again, so that whatever the reset leaves in flight has time to show.
+        if (sweep) begin
+          int length;
+          length = visit_cycles;
+          for (int at = 1; at < length; at++) begin
+            run_visit(names[n], visits[k], at, at % 8);
+            visit_number++;
+          end
+        end
       end
     end
 
