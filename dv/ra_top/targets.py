@@ -705,8 +705,9 @@ def model_noise(task):
 
 
 # PLANS
-# Each target's cases, sized from the simulator's measured speed of about 190,000 cycles a
-# second on the measurement build, so that a target takes about 40 minutes at two jobs.
+# Each target's cases, sized so that a target takes about 40 minutes at two jobs. Alone the
+# measurement build runs about 190,000 cycles a second, and with two runs on a shared machine
+# 70,000 to 110,000, which is what the sizes take.
 
 NOISE_EBN0 = 14.0
 LONE_POINTS = {"awgn": (7.0, 7.5, 8.0, 8.5), "fading": (12.0, 14.0, 16.0, 18.0)}
@@ -723,16 +724,16 @@ def plan_jobs(target, args):
     if target == "lone":
         for channel, points in LONE_POINTS.items():
             for ebn0 in points:
-                add(dict(channel=channel, ebn0=ebn0), 4, 5)
+                add(dict(channel=channel, ebn0=ebn0), 4, 2)
     elif target == "residual":
         add(dict(channel="awgn", ebn0=30.0 - 10 * math.log10(2)), 2, 5)
         add(dict(channel="fading", ebn0=20.0 - 10 * math.log10(2)), 2, 5)
     elif target == "two-burst":
-        add(dict(channel="awgn", ebn0=14.0, gap=15.0, level=-33.0), 4, 20)
+        add(dict(channel="awgn", ebn0=14.0, gap=15.0, level=-33.0), 4, 8)
     elif target == "throughput":
         for channel in ("awgn", "fading"):
             for load in (0.3, 0.5, 0.7):
-                add(dict(channel=channel, ebn0=14.0, load=load), 4, 3)
+                add(dict(channel=channel, ebn0=14.0, load=load), 4, 2)
     elif target == "noise":
         add(dict(channel="awgn", ebn0=NOISE_EBN0), 6, 16)
     elif target == "smoke":
