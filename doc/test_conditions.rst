@@ -658,7 +658,8 @@ measurement.
 
 The fixed-point target (within 0.3 dB of floating point at a packet error
 rate of 1e-2) and the worst-case load target belong to the bit-exact model
-and the design, and were not run here.
+and the design, and were not run here. The fixed-point target is measured on
+the design under Figures on the design below.
 
 Re-estimation
 ~~~~~~~~~~~~~
@@ -739,3 +740,148 @@ at loads 0.5 and 0.7, so these two points are missed. Longer twin segments
 lose more than they gain because the channel moves, and more passes find
 nothing new because each replica is cancelled at most once and the twin's
 error stays in the slot.
+
+Figures on the design
+~~~~~~~~~~~~~~~~~~~~~
+
+These figures are measured on rdm_ra_top itself, the large build in Verilator
+through the top-level harness, with the floating-point receiver run on the
+same draws. ``dv/ra_top/targets.py`` writes the cases, runs them and computes
+the figures, and ``dv/ra_top/targets.mk`` gives one make target per figure.
+They run outside CI and write their figures to
+``build/results/ra_targets/<target>.txt``.
+
+Each case uses the four carriers of the build at the same time, at −150,
+−50, 50 and 150 kHz, each at 9,600 sym/s with the configuration above (the
+detect threshold of 0.70 is DET_THR = 179) and a level of −24 dBFS. The
+input stream is synthesized from the bursts of ``rdm_model.ra.traffic``, so
+the channelizer and the 12-bit frame store are in the path. A case holds the
+frame that the enabling commit drops and then four frames per carrier, two
+for the residual and six for noise alone.
+
+* The harness compares every packet and every counter of the design with the
+  bit-exact model. A case that differs is reported as a mismatch and still
+  counted, but none did.
+* The figures of the design are taken from its own packets, whose payloads
+  are compared with the bursts that were sent, and the false candidates from
+  its CANDIDATES counter.
+* The floating-point receiver runs on the stored frame that the bit-exact
+  collector gives for the same input, which is what the design stores, so
+  both see the same noise. For perfect cancellation each burst is also sent
+  alone without noise through the same channelizer and collector, and its
+  stored replicas are what the perfect receiver subtracts.
+* The samples are strobed faster than real time. The spacing is the
+  channelizer's minimum of 20 cycles, or 1.25 times the worst-case step
+  cycles of the slot visits that the bit-exact model makes, summed over the
+  four carriers and spread over a frame, whichever is larger.
+* The measurement build leaves out the bound checkers and assertions, which
+  makes it about 2.6 times faster. The CI smoke below runs with them.
+
+The residual is read from the design's frame store. A bound module
+(``dv/ra_top/rdm_ra_bank_dump.sv``) writes the words of every SRAM model when
+the run ends, and the last two frames of each carrier are then still in its
+two banks after SIC. The noise is removed by subtracting the difference of
+the noisy and the noiseless stored frame, both from the bit-exact collector,
+so the residual holds the estimation error alone as in run M1. The bursts are
+placed in every other slot so that no two spans meet, and residual and power
+are summed over the same span as in run M1. Every bank read back was equal
+to the bit-exact model's bank after SIC.
+
+The lone bursts for the fixed-point target fill every slot of the frame, one
+replica each. The packet error rate is interpolated linearly in log(PER)
+between the two Eb/N0 points around 1e-2, for the design and for the
+floating-point receiver on the same frames, and the gap is their difference.
+Because both receivers start from the same stored frame, the gap covers the
+fixed point of the SIC engine and not that of the channelizer and the 12-bit
+store, which the demodulator's own fixed-point target covers.
+
+Each make target takes about 40 minutes at two jobs. The measurement build
+runs about 190,000 cycles a second alone, and 69,000 to 111,000 with two runs
+on the shared machine, which is what the sizes assume. ``RA_TARGET_SCALE``
+scales the number of cases of each condition, and two of the runs below were
+made at a smaller scale to save time.
+
+Every harness run of the figures below was equal to the bit-exact model,
+packets and counters alike, and no stored sample saturated.
+
+==========================================  =============  =====================================  ==========  ===============================================
+figure                                      target         result on the design                   status      make target and sample
+==========================================  =============  =====================================  ==========  ===============================================
+fixed against float, lone bursts, AWGN      within 0.3 dB  PER 1e-2 at 8.43 dB against 7.93 dB    missed,     ``ra-target-lone``,
+                                                           Eb/N0, +0.51 dB                        see below   512 bursts at each of 7.0, 7.5, 8.0, 8.5 dB
+fixed against float, lone bursts, fading    within 0.3 dB  PER 1e-2 at 13.00 dB against 12.90 dB  met         same run, 512 bursts at each of 12, 14, 16, 18 dB
+                                                           Eb/N0, +0.10 dB
+residual, AWGN, Es/N0 = 30 dB               ≤ −30 dB       mean −35.9 dB, 99th percentile         met         ``ra-target-residual``, 320 bursts in 40 frames
+                                                           −32.0 dB, worst −31.5 dB
+residual, fading, Es/N0 = 20 dB, s = 3      ≤ −15 dB       mean −11.6 dB, 99th percentile         missed      same run, 320 bursts in 40 frames
+                                                           −5.5 dB, worst −3.2 dB
+two bursts in one slot, 15 dB apart         ≥ 99%          1,023 of 1,024 slots (99.90%, 95%      met         ``ra-target-two-burst RA_TARGET_SCALE=0.5``,
+                                                           lower bound 99.56%)                                1,024 slots in 64 frames
+throughput ratio, AWGN, load 0.3            ≥ 90%          0.3242 against 0.3242, 100.0%          met         ``ra-target-throughput``, 32 frames,
+                                                                                                              186 bursts
+throughput ratio, AWGN, load 0.5            ≥ 90%          0.3633 against 0.3633, 100.0%          met         same run, 32 frames, 237 bursts
+throughput ratio, AWGN, load 0.7            ≥ 90%          0.4023 against 0.4023, 100.0%          met         same run, 32 frames, 355 bursts
+throughput ratio, fading, load 0.3          ≥ 90%          0.2461 against 0.2461, 100.0%          met         same run, 32 frames, 134 bursts
+throughput ratio, fading, load 0.5          ≥ 90%          0.3438 against 0.3691, 93.1%           met         same run, 32 frames, 258 bursts
+throughput ratio, fading, load 0.7          ≥ 90%          0.4043 against 0.4727, 85.5%           missed      same run, 32 frames, 348 bursts
+false candidates, noise alone               ≤ 1e-2/slot    none in 1,536 slots (95% upper bound   met         ``ra-target-noise RA_TARGET_SCALE=0.25``,
+                                                           2.0e-3), from the CANDIDATES counters              1,536 slots in 96 frames
+false deliveries, noise alone               ≤ 1e-5/slot    none in 76,800 slots on the            not shown   same run, 76,800 slots in 4,800 frames
+                                                           bit-exact model (95% upper bound
+                                                           3.9e-5)
+==========================================  =============  =====================================  ==========  ===============================================
+
+The floating-point receiver on the same stored frames gives nearly the same
+figures everywhere. Its residual is −36.0 dB on AWGN and −11.6 dB under
+fading, it delivers both bursts in 1,023 of the 1,024 slots, and it finds no
+candidate in the 1,536 slots of noise.
+
+The PER points of the fixed-point target were:
+
+======  ======  =================  =================  ========================
+Eb/N0   bursts  design errors      float errors       lost by the design
+(dB)                                                  alone, by float alone
+======  ======  =================  =================  ========================
+7.0     512     67 (1.3e-1)        67 (1.3e-1)        7, 7
+7.5     512     22 (4.3e-2)        22 (4.3e-2)        1, 1
+8.0     512     6 (1.2e-2)         4 (7.8e-3)         2, 0
+8.5     512     5 (9.8e-3)         5 (9.8e-3)         1, 1
+12.0    512     13 (2.5e-2)        11 (2.1e-2)        2, 0
+14.0    512     2 (3.9e-3)         2 (3.9e-3)         0, 0
+16.0    512     0                  0                  0, 0
+18.0    512     0                  0                  0, 0
+======  ======  =================  =================  ========================
+
+The first four rows are AWGN and the last four fading. On AWGN the PER is
+nearly flat between 8.0 and 8.5 dB, where the design lost 6 and 5 bursts and
+the floating-point receiver 4 and 5. The crossing of 1e-2 lies on that flat
+part, so two bursts move it by half a decibel. Over the four AWGN points the
+design alone lost 11 bursts and the floating-point receiver alone 9, on the
+same noise, which gives no sign of a real difference. The run therefore
+cannot show the target either way, and we report the figure as measured and
+missed. A larger run was not made.
+
+Throughput is given as distinct bursts delivered per slot by the design and
+by the floating-point receiver with perfect cancellation on the same stored
+frames. The floating-point receiver with its own cancellation delivered
+0.3359 and 0.4004 under fading at the loads 0.5 and 0.7, and the same as the
+design elsewhere. Nothing was delivered that was not sent. An earlier run on
+other draws, 16 frames a condition, gave 91.9%, 87.4% and 83.8% under fading
+at the loads 0.3, 0.5 and 0.7, so the load of 0.5 lies near the target and 32
+frames cannot settle it. The floating-point receiver with its own
+cancellation loses as much, so the loss under fading comes from the
+cancellation as planned (run M7) and not from the fixed point.
+
+The residual under fading misses its target by the same margin as the
+floating-point run M2, because the sync word takes the gain of the first
+payload segment while the channel moves. The loss is the estimator's and not
+the fixed point's. The false deliveries cannot be shown at 1e-5 by 76,800
+slots. The 19 false candidates that the bit-exact model found there all
+failed the CRC or the header check, in line with the estimate under Results
+above.
+
+``make test`` runs a short smoke of the same script
+(``ra_targets_smoke``) on the build with checkers: one frame of four slots on
+every carrier at Eb/N0 = 12 dB, where every burst must be delivered, the
+design must equal the bit-exact model, and every bank read back after SIC
+must equal the model's.
