@@ -210,22 +210,22 @@ cycle of its access phase, and none after. A clear that meets an increment
 leaves the count at the increment (1, or 2 for SATURATIONS). Counters wrap at
 2^32 and survive applies and flushes.
 
-=============  ===================================================  ===========================
-counter        event                                                seen at the ports
-=============  ===================================================  ===========================
-SAMPLE_COUNT   a sample is accepted                                 two cycles after the
-                                                                    sample is presented
-OVERRUN_COUNT  a sample is lost to input overrun                    two cycles after the
-                                                                    sample is presented
-BURSTS         the sink takes the last word of a packet             two cycles after that
-                                                                    transfer
-SINK_DROPS     the output pool drops a packet                       with IRQ_STATUS
-                                                                    .BURST_DROPPED
-FRAMES         a frame leaves SIC                                   with IRQ_STATUS.FRAME_DONE
-FRAMES_DROPPED the collector drops a frame                          with IRQ_STATUS
-                                                                    .FRAME_DROPPED
-others         the event of the unit                                not seen at the ports
-=============  ===================================================  ===========================
+===============  ===================================================  ===========================
+counter          event                                                seen at the ports
+===============  ===================================================  ===========================
+SAMPLE_COUNT     a sample is accepted                                 two cycles after the
+                                                                      sample is presented
+OVERRUN_COUNT    a sample is lost to input overrun                    two cycles after the
+                                                                      sample is presented
+BURSTS           the sink takes the last word of a packet             two cycles after that
+                                                                      transfer
+SINK_DROPS       the output pool drops a packet                       with IRQ_STATUS
+                                                                      .BURST_DROPPED
+FRAMES           a frame leaves SIC                                   with IRQ_STATUS.FRAME_DONE
+FRAMES_DROPPED   the collector drops a frame                          with IRQ_STATUS
+                                                                      .FRAME_DROPPED
+others           the event of the unit                                not seen at the ports
+===============  ===================================================  ===========================
 
 A packet dropped at the sink is still cancelled, so it counts in CANCELLATIONS
 and SINK_DROPS but not in BURSTS.

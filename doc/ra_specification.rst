@@ -31,7 +31,7 @@ parameter                          large         small
 =================================  ============  ==========
 carriers (``NUM_CAR``)             4             1
 coefficient banks (``RA_BANKS``)   4             2
-frame store per bank               8,192 samples of 2 × 12 bits
+frame bank (2 × 12-bit samples)    8,192         8,192
 banks per carrier                  2             2
 output pool (``POOL_WORDS``)       2,048 words   512 words
 =================================  ============  ==========
@@ -63,7 +63,7 @@ of 2-bit values q, sent as m = 2q. Sync word and block form one differential
 sequence, theta_k = theta_(k−1) + pi·m_k/4 with theta_(−1) = 0, for k from 0
 to B − 1, where B = L_sync + R·C. The pulse peak of symbol 0 lies G + δ
 symbols after the start of the burst's slot, where G ≤ 8 is the carrier's
-guard and δ the terminal's timing error, |δ| ≤ G. Every burst fits its slot
+guard and δ the terminal's timing error, \|δ\| ≤ G. Every burst fits its slot
 with its guards, L_sync + R·C + 2G ≤ L_S. The carrier offset of a burst lies
 within ±Rs/8.
 
@@ -616,7 +616,7 @@ to sample b − 2 + u. For each rail separately::
    y_u   = (acc_u + 2^12) >> 13                    (round half up)
 
 MF_TAP is the table of rdm_ra_tables_pkg. The sum of the taps' magnitudes is
-73,265, so |y| ≤ 18,316 and y fits 16 signed bits without saturation.
+73,265, so \|y\| ≤ 18,316 and y fits 16 signed bits without saturation.
 
 For u ≥ 4 the differential product is d_u = y_u·conj(y_(u−4)) with both
 parts shifted::
@@ -624,7 +624,7 @@ parts shifted::
    d_u.re = (y_u.re·y_(u−4).re + y_u.im·y_(u−4).im) >> 8
    d_u.im = (y_u.im·y_(u−4).re − y_u.re·y_(u−4).im) >> 8
 
-Both parts fit 24 signed bits (|d| ≤ 2,620,915). We write A_u = mag(d_u.re,
+Both parts fit 24 signed bits (\|d\| ≤ 2,620,915). We write A_u = mag(d_u.re,
 d_u.im).
 
 Correlation and threshold
@@ -661,7 +661,7 @@ Candidates
 * The first candidate is the eligible position with the largest F_j. Among
   equal F_j the lowest j wins.
 * The second candidate is the eligible position with the largest F_j among
-  those with |j − j_1| ≥ 4, where j_1 is the first candidate. Among equal
+  those with \|j − j_1\| ≥ 4, where j_1 is the first candidate. Among equal
   F_j the lowest j wins.
 * ``count`` is 0 when no position is eligible, 1 when no eligible position
   lies four or more positions from the first, and 2 otherwise.
@@ -1155,15 +1155,15 @@ An OK burst is sent to the output unit as OPEN, 32 info items, the R·C − 2
 payload items, and CLOSE, in this order. Every item has ``hdr.ch`` = carrier,
 ``hdr.kind`` = DATA, ``hdr.flush`` = 0 and ``hdr.stamp`` = the frame number.
 
-=============  ==============================  ===============  ==========
-item           bits                            fade, mismatch   cause
-=============  ==============================  ===============  ==========
-OPEN           0                               0                NORMAL
-info j (0-15)  W0[2j + 1 : 2j]                 0                NORMAL
-info j (16-31) W1[2j − 31 : 2j − 32]           0                NORMAL
-payload t      b[2t + 1 : 2t]                  as decoded       NORMAL
-CLOSE          0                               0                NORMAL
-=============  ==============================  ===============  ==========
+===============  ==============================  ===============  ==========
+item             bits                            fade, mismatch   cause
+===============  ==============================  ===============  ==========
+OPEN             0                               0                NORMAL
+info j (0-15)    W0[2j + 1 : 2j]                 0                NORMAL
+info j (16-31)   W1[2j − 31 : 2j − 32]           0                NORMAL
+payload t        b[2t + 1 : 2t]                  as decoded       NORMAL
+CLOSE            0                               0                NORMAL
+===============  ==============================  ===============  ==========
 
 The two info words:
 
@@ -1318,7 +1318,7 @@ Then, from the three sets of means:
    ``Re P = Σ (Re T_j·Re T_(j−D) + Im T_j·Im T_(j−D))`` and
    ``Im P = Σ (Im T_j·Re T_(j−D) − Re T_j·Im T_(j−D))``, exact. The means of
    the prompt pass of the same iteration are used. The sum has J − D terms,
-   never more than the J terms of pw, so |Re P| and |Im P| never exceed pw.
+   never more than the J terms of pw, so \|Re P\| and \|Im P\| never exceed pw.
 7. Angle of P by the vectoring CORDIC of the Doppler and differential
    detector, kept at 2^-22 turn: if P = 0 then ``theta = 0``. Otherwise let
    ``mx = max(|Re P|, |Im P|)``, ``sh = max(0, bitlen(mx) − 20)``,
@@ -1333,7 +1333,7 @@ Then, from the three sets of means:
    the change of unit from 2^-22 turn to 2^-16 cycle and 2^(3 + d_i) for the
    symbols, so the shift is 9 in iteration 0 and 9, 10 or 11 in iteration 1.
    Rounding adds ``2^(8 + d_i)`` ahead of the arithmetic shift, so ties go
-   up. Because |theta| ≤ 2^21, |df| ≤ 2^12 and never saturates.
+   up. Because \|theta\| ≤ 2^21, \|df\| ≤ 2^12 and never saturates.
 9. Update ``tau = min(max(tau + dt, 0), 16·F − 1)`` and
    ``f = sat(f + df, 16)``.
 

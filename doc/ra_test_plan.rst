@@ -1,5 +1,5 @@
 Random-access demodulator test plan
-==================================
+===================================
 
 The random-access demodulator is checked against one transaction-level model,
 written from its specification without reference to the RTL. The model is
@@ -228,13 +228,12 @@ each part of a step.
 Open points
 -----------
 
-* The close pair of review W3 is not met by the model with the case's draw:
-  the weaker burst is lost after the stronger one is cancelled. Over 20
-  draws at Eb/N0 14 dB both bursts were delivered in 15 at SEG = 7 and in 18
-  at SEG = 4 or 5. The failures come with an offset error near 1e-3 cycle a
-  symbol after the second iteration, which averages only two segments at
-  R·C = 40. The case stays in the suite and fails until the specification
-  settles this.
+* The close pair of review W3 is not met at the case's R·C = 40. Over seeds
+  1 to 400 of the case the bit-exact model delivers both bursts in 377 draws
+  and the floating-point receiver in 378 on the same stored frames, against
+  the target of 99%, and seed 1 loses the weaker burst. The losses come with
+  the stronger burst's refined offset error, set by the weaker burst within
+  the 40 payload symbols. The case stays in the suite and fails.
 * Cases still to come: a replica pair with a stronger burst 0.6 symbol away
   in the twin slot (review W3).
 * Review W1 asks for SHORT at a mark period one input sample shorter than a

@@ -307,7 +307,7 @@ symbol of the sync word. Each block of a NORMAL burst is scored with the mean
 shadowing S over its 128 symbols, as the channel model applied it. For pass 1,
 the receiver as specified:
 
-==============================================  =========  =========  ==========  ===
+==============================================  =========  =========  ==========  ==========
 pass 1                                          10 seeds   10 seeds   600 bursts  600 bursts
                                                 11 dB      14 dB      11 dB       14 dB
 ==============================================  =========  =========  ==========  ==========
