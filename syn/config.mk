@@ -1,8 +1,8 @@
 # DESIGN
-# PNR_UNIT and PNR_NETLIST come from the make call in syn/pnr.mk.
+# PNR_UNIT, PNR_TOP and PNR_NETLIST come from the make call in syn/pnr.mk.
 export PLATFORM            = ihp-sg13g2
 export DESIGN_NICKNAME     = rdm_$(PNR_UNIT)
-export DESIGN_NAME         = rdm_$(PNR_UNIT)_wrap
+export DESIGN_NAME         = $(PNR_TOP)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(SYN_HOME)/rdm_top.sdc
 

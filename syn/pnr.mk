@@ -3,20 +3,57 @@
 # syn/wrap/ with flat ports. The channelizer and the control unit are still over 40,000 cells at
 # 48 channels. Control is laid out at the small build, and the channelizer at 32 channels, because
 # at 8 its RAMs fall under the macro size and become flops, which makes it larger than at 48.
+#
+# The random-access units are laid out at that block's large build (four carriers). The reused
+# channelizer, decoder and output stage differ there from the demodulator's layouts, so they are
+# laid out again under their own names (ra_chan, ra_dec, ra_out) at four channels with the
+# demodulator's wrappers.
 
-PNR_UNITS  ?= ddet dec frm tim pwr out chan ctrl
-PNR_DIR    := $(BUILD)/pnr
-PNR_CORES  ?= 2
-PNR_TARGET ?= finish
+PNR_UNITS      ?= ddet dec frm tim pwr out chan ctrl
+PNR_RA_UNITS   ?= ra_fcol ra_fbuf ra_seq ra_det ra_dem ra_acc ra_can ra_ctrl ra_chan ra_dec ra_out
+PNR_ALL_UNITS   = $(PNR_UNITS) $(PNR_RA_UNITS)
+PNR_DIR        := $(BUILD)/pnr
+PNR_CORES      ?= 2
+PNR_TARGET     ?= finish
 PNR_EQ_TIMEOUT ?= 7200
 pnr_flow_results = ./results/ihp-sg13g2/rdm_$(1)/base
 SIGNOFF_SDC := syn/rdm_top.sdc
 
+# Parameters of each unit. A unit with no entry takes the large build's channel count.
 pnr_params_chan := NUM_CH=32
 pnr_params_ctrl := $(PARAMS_small)
 pnr_params_out  := $(filter NUM_CH=% POOL_WORDS=%,$(PARAMS_large))
-pnr_params       = $(or $(pnr_params_$(1)),$(filter NUM_CH=%,$(PARAMS_large)))
-pnr_sources      = $(COMMON_F) $(call unit_f,$(1)) syn/wrap/rdm_$(1)_wrap.sv
+pnr_ra_car      := $(filter NUM_CAR=%,$(RA_PARAMS_large))
+pnr_ra_ch       := $(patsubst NUM_CAR=%,NUM_CH=%,$(pnr_ra_car))
+pnr_params_ra_fcol := $(pnr_ra_car)
+pnr_params_ra_fbuf := $(pnr_ra_car)
+pnr_params_ra_seq  := $(pnr_ra_car)
+pnr_params_ra_det  :=
+pnr_params_ra_dem  :=
+pnr_params_ra_acc  := $(pnr_ra_car)
+pnr_params_ra_can  :=
+pnr_params_ra_ctrl := $(RA_PARAMS_large)
+pnr_params_ra_chan := $(pnr_ra_ch)
+pnr_params_ra_dec  := $(pnr_ra_ch)
+pnr_params_ra_out  := $(pnr_ra_ch) $(filter POOL_WORDS=%,$(RA_PARAMS_large))
+pnr_params       = $(if $(filter undefined,$(origin pnr_params_$(1))),$(filter NUM_CH=%,$(PARAMS_large)),$(pnr_params_$(1)))
+
+# Wrapper and RTL of each unit. A random-access unit also reads that block's package and the
+# modules it shares with other units.
+PNR_RA_SHARED := rtl/common/rdm_ra_common.f rtl/chan/rdm_chan_cordic.sv rtl/ddet/rdm_ddet_cordic.sv \
+                 rtl/ddet/rdm_ddet_limit.sv
+pnr_top_ra_chan := rdm_chan_wrap
+pnr_top_ra_dec  := rdm_dec_wrap
+pnr_top_ra_out  := rdm_out_wrap
+pnr_rtl_ra_chan := $(call unit_f,chan)
+pnr_rtl_ra_dec  := $(call unit_f,dec)
+pnr_rtl_ra_out  := $(call unit_f,out)
+pnr_rtl_ra_can  := $(PNR_RA_SHARED) rtl/ra_dem/rdm_ra_front.sv $(call unit_f,ra_can)
+pnr_top          = $(or $(pnr_top_$(1)),rdm_$(1)_wrap)
+pnr_rtl          = $(or $(pnr_rtl_$(1)),$(if $(filter ra_%,$(1)),$(PNR_RA_SHARED)) $(call unit_f,$(1)))
+pnr_sources      = $(COMMON_F) $(call pnr_rtl,$(1)) syn/wrap/$(call pnr_top,$(1)).sv
+pnr_source_args  = $(foreach s,$(call pnr_sources,$(1)),$(if $(filter %.f,$(s)),-f $(s),$(s)))
+pnr_netlist      = $(PNR_DIR)/$(1)/synth/$(call pnr_top,$(1)).v
 pnr_results      = $(PNR_DIR)/$(1)/flow/$(call pnr_flow_results,$(1))
 
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
@@ -28,15 +65,15 @@ pnr:
 
 define pnr_rules
 # Synthesis of the unit
-$(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v: $(SOURCES) $(SIGNOFF_SDC) tools/synth.tcl
+$(call pnr_netlist,$(1)): $(SOURCES) syn/wrap/$(call pnr_top,$(1)).sv $(SIGNOFF_SDC) tools/synth.tcl
 	@mkdir -p $$(@D)
-	@$(call synth_run,rdm_$(1)_wrap,$(call pnr_params,$(1)),$(call pnr_sources,$(1)),$(SIGNOFF_SDC),$$(@D)) \
+	@$(call synth_run,$(call pnr_top,$(1)),$(call pnr_params,$(1)),$(call pnr_sources,$(1)),$(SIGNOFF_SDC),$$(@D)) \
 	  > $$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
 # Layout from the synthesized netlist. The flow is given the netlist as its synthesis result, and
 # -o keeps it from running its own synthesis again. Because -o also hides a newer netlist from the
 # later steps, a new netlist starts from an empty flow folder.
-$(PNR_DIR)/$(1)/layout.done: $(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v syn/config.mk syn/pdn.tcl \
+$(PNR_DIR)/$(1)/layout.done: $(call pnr_netlist,$(1)) syn/config.mk syn/pdn.tcl \
                              syn/reset_timing.tcl syn/signoff.tcl
 	@rm -rf $(PNR_DIR)/$(1)/flow
 	@mkdir -p $(call pnr_results,$(1))
@@ -44,29 +81,29 @@ $(PNR_DIR)/$(1)/layout.done: $(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v syn/config.mk
 	@cp $(SIGNOFF_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
 	@$(MAKE) -C $(PNR_DIR)/$(1)/flow -f $(FLOW_HOME)/Makefile \
 	  -o $(call pnr_flow_results,$(1))/1_2_yosys.v -o $(call pnr_flow_results,$(1))/1_2_yosys.sdc \
-	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=. PNR_UNIT=$(1) \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=. PNR_UNIT=$(1) PNR_TOP=$(call pnr_top,$(1)) \
 	  PNR_NETLIST=$(abspath $$<) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_TARGET) \
 	  > $(PNR_DIR)/$(1)/layout.log 2>&1 || { tail -30 $(PNR_DIR)/$(1)/layout.log; exit 1; }
 	@touch $$@
 
 # Equivalence of the routed netlist with the RTL
 $(RESULTS)/pnr/$(1).eq.result: FORCE
-	@$(CHECK) $$@ pnr/$(1)/equivalence $(PNR_EQ_TIMEOUT) "" -- $(call eq_run,$(PNR_DIR)/$(1)/eq,rdm_$(1)_wrap,\
+	@$(CHECK) $$@ pnr/$(1)/equivalence $(PNR_EQ_TIMEOUT) "" -- $(call eq_run,$(PNR_DIR)/$(1)/eq,$(call pnr_top,$(1)),\
 	  $(call pnr_results,$(1))/6_final.v,$(PNR_DIR)/$(1)/synth/stages,$(call pnr_params,$(1)),\
-	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(addprefix -f ,$(COMMON_F) $(call unit_f,$(1))) syn/wrap/rdm_$(1)_wrap.sv)
+	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(call pnr_source_args,$(1)))
 
-pnr-synth-$(1): $(PNR_DIR)/$(1)/synth/rdm_$(1)_wrap.v
+pnr-synth-$(1): $(call pnr_netlist,$(1))
 pnr-layout-$(1): $(PNR_DIR)/$(1)/layout.done
 endef
-$(foreach u,$(PNR_UNITS),$(eval $(call pnr_rules,$(u))))
+$(foreach u,$(PNR_ALL_UNITS),$(eval $(call pnr_rules,$(u))))
 
-pnr-synth: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/synth/rdm_$(u)_wrap.v)
-pnr-layout: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/layout.done)
+pnr-synth: $(foreach u,$(PNR_ALL_UNITS),$(call pnr_netlist,$(u)))
+pnr-layout: $(foreach u,$(PNR_ALL_UNITS),$(PNR_DIR)/$(u)/layout.done)
 
 pnr-check:
-	@python3 syn/check_pnr.py $(PNR_DIR) $(PNR_UNITS)
+	@python3 syn/check_pnr.py $(PNR_DIR) $(PNR_ALL_UNITS)
 
-pnr-eq: $(foreach u,$(PNR_UNITS),$(RESULTS)/pnr/$(u).eq.result)
+pnr-eq: $(foreach u,$(PNR_ALL_UNITS),$(RESULTS)/pnr/$(u).eq.result)
 	@$(SUMMARY) pnr-eq $^
 
 # GATE-LEVEL TESTS
