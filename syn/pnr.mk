@@ -144,3 +144,38 @@ $(RESULTS)/gate/top_$(GATE_CASE).result: $(GATE_DIR)/build.stamp $(TOP_DIR)/case
 $(RESULTS)/gate/reset_x.result: $(GATE_DIR)/synth/rdm_top.v FORCE
 	@$(CHECK) $@ gate/reset_x 1800 "TEST PASSED" -- \
 	  $(call gate_sim_run,$(STDCELL_VERILOG) -f $(MACRO_F) $< dv/gate/tb_gate_reset.sv,tb_gate_reset)
+
+# The random-access demodulator's small build, synthesized whole, runs one case of its top-level
+# harness and starts from x in the simulator, as the demodulator's does above.
+GATE_RA_DIR    := $(BUILD)/gate_ra
+GATE_RA_CASE   ?= lone_9600
+GATE_RA_PARAMS := $(RA_PARAMS_small)
+
+.PHONY: gate-ra
+gate-ra: $(RESULTS)/gate_ra/top_$(GATE_RA_CASE).result $(RESULTS)/gate_ra/reset_x.result
+	@$(SUMMARY) gate-ra $^
+
+$(GATE_RA_DIR)/synth/rdm_ra_top.v: $(SOURCES) $(SIGNOFF_SDC) tools/synth.tcl
+	@mkdir -p $(@D)
+	@$(call synth_run,rdm_ra_top,$(GATE_RA_PARAMS),$(COMMON_F) $(RA_TOP_F),$(SIGNOFF_SDC),$(@D)) \
+	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+$(GATE_RA_DIR)/build.stamp: $(GATE_RA_DIR)/synth/rdm_ra_top.v $(GATE_DIR)/cells.v dv/ra_top/harness.cpp
+	@rm -rf $(GATE_RA_DIR)/obj
+	@if $(call gate_build_run,--cc --exe --build --timing -Wno-fatal -Wno-lint -Wno-style \
+	    --x-assign unique --x-initial unique -O1 $(GATE_DIR)/cells.v -f $(MACRO_F) $< \
+	    --top-module rdm_ra_top dv/ra_top/harness.cpp -Mdir $(GATE_RA_DIR)/obj -j 2) \
+	    > $(GATE_RA_DIR)/build.log 2>&1; then echo ok > $@; \
+	  else echo "build failed, see $(GATE_RA_DIR)/build.log" > $@; fi
+
+$(RESULTS)/gate_ra/top_$(GATE_RA_CASE).result: $(GATE_RA_DIR)/build.stamp $(RA_CASE_DIR)/$(GATE_RA_CASE).stamp FORCE
+	@$(CHECK) $@ gate_ra/top_$(GATE_RA_CASE) 7200 "TEST PASSED" -- sh -c \
+	  'grep -qx ok $(GATE_RA_DIR)/build.stamp && grep -qx ok $(RA_CASE_DIR)/$(GATE_RA_CASE).stamp && \
+	   exec $(GATE_RA_DIR)/obj/Vrdm_ra_top +case=$(RA_CASE_DIR)/$(GATE_RA_CASE) \
+	   +spacing=$$(cat $(RA_CASE_DIR)/$(GATE_RA_CASE)/spacing_small.txt) +apb=apb_small.txt +ready=50 \
+	   +seed=$(RA_SEED) $$(cat $(RA_CASE_DIR)/$(GATE_RA_CASE)/options.txt) \
+	   +verilator+rand+reset+2 +verilator+seed+$(RA_SEED)'
+
+$(RESULTS)/gate_ra/reset_x.result: $(GATE_RA_DIR)/synth/rdm_ra_top.v FORCE
+	@$(CHECK) $@ gate_ra/reset_x 1800 "TEST PASSED" -- \
+	  $(call gate_sim_run,$(STDCELL_VERILOG) -f $(MACRO_F) $< dv/gate/tb_gate_ra_reset.sv,tb_gate_ra_reset)
