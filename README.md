@@ -120,6 +120,8 @@ runs `make -k lint test elab coverage formal mutants-ci`.
 - `make gate` runs the synthesized small build on the top-level case `single`
   and starts it from unknown values in the simulator to check that every
   control output is known after reset. It runs outside CI.
+- `make gate-ra` does the same for the random-access demodulator's small
+  build, on its top-level case `lone_9600`. It runs outside CI.
 
 Each step ends with `N passed, N failed`. A failure listed with its reason in
 dv/known_issues.txt is reported but does not fail the build.
@@ -290,6 +292,50 @@ argued from the RTL and asserted in simulation, not proved by the checker
 (tools/README.rst gives the argument unit by unit). rdm_ddet needs neither
 setting.
 
+### Random-access units
+
+The random-access demodulator is laid out in the same way, from the same
+config and constraints, behind the wrappers syn/wrap/rdm_ra_*_wrap.sv. Its
+own units are taken at its large build (four carriers). The channelizer,
+decoder and output stage that it reuses are laid out again under the names
+ra_chan, ra_dec and ra_out, at four channels and with the demodulator's
+wrappers, because their netlists there differ from the demodulator's
+layouts (the decoder's job queue, for one, is sized by the channel count).
+ra_chan stays at four channels with 45,891 cells, because at one channel its
+delay line falls under the macro size and it grows to 70,658 cells.
+
+We laid out only the units whose synthesis meets 61.44 MHz, one at a time on
+two cores (`PNR_CORES=2`), in about 20 minutes each. `make pnr-check`
+passed all 36 checks of these layouts, and `make pnr-eq` proved each of them
+in under 90 s. ra_seq, ra_acc and ra_dem need no setting beyond the reset,
+and ra_chan, ra_dec and ra_out take the demodulator's settings for rdm_chan,
+rdm_dec and rdm_out (tools/README.rst).
+
+| unit | size | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| ra_seq | 4 carriers | 10,701 | 764 | +7.066 | +0.466 | +8.407 | +0.157 | 0 | proved |
+| ra_dec | 4 channels | 19,119 | 1,282 | +2.197 | +0.406 | +2.573 | +0.142 | 0 | proved |
+| ra_acc | 4 carriers | 24,525 | 1,131 | +2.354 | +0.353 | +2.651 | +0.187 | 0 | proved |
+| ra_dem | no parameter | 29,208 | 1,280 | +6.690 | +0.394 | +8.299 | +0.163 | 0 | proved |
+| ra_out | 4 channels, 2,048 words | 29,509 | 1,728 | +5.364 | +0.434 | +7.742 | +0.125 | 0 | proved |
+| ra_chan | 4 channels | 45,891 | 2,056 | +6.533 | +0.318 | +8.129 | +0.122 | 0 | proved |
+
+The other units miss the clock in synthesis (`make pnr-synth-ra_UNIT`) and
+were not laid out, so `make pnr-check` fails on their missing figures. Their
+worst paths are these.
+
+| unit | size | cells | setup slack (ns) | worst path |
+|---|---|---|---|---|
+| ra_fcol | 4 carriers | 12,841 | −1.11 | frame mark stamp input to a carrier's start stamp register |
+| ra_fbuf | 4 carriers | 2,555 | −3.95 | SIC user select input, through the bank decode, to the address pins of 64 macros on one unbuffered net |
+| ra_det | no parameter | 43,651 | −0.79 | step counter of the fine-timing CORDIC to its x register |
+| ra_can | no parameter | 104,253 | −3.55 | trial register of the timing divider to its remainder register |
+| ra_ctrl | 4 carriers | 20,203 | −0.75 | accept event input to a carrier's 32-bit counter |
+
+ra_det and ra_can are also over 40,000 cells and have no size parameter, so
+they will have to be laid out by their sub-units. ra_fbuf holds 64 two-port
+1024×32 macros, 16.9 mm² of SRAM.
+
 ## Known issues
 
 The failing checks that CI reports as known are listed, with their reasons,
@@ -393,8 +439,8 @@ output pool and RAM wrappers unchanged.
 
 It is under development. Its units run end to end at its top level in both
 builds and match the bit-exact model there, but its targets are not yet
-measured on the design, its coverage is not measured, and it is neither laid
-out nor released. The open points are listed below.
+measured on the design, its coverage is not measured, it is only partly laid
+out, and it is not released. The open points are listed below.
 
 ```
  s_axis ─► CHAN ─► FCOL ─► FBUF (2 banks per carrier)
@@ -511,6 +557,12 @@ cells and 23.9 mm² (18.7 mm² of SRAM macros, 64 of them two-port 1024×32
 macros for the frame banks) and a worst setup slack of −5.18 ns at the slow
 corner, so the clock is missed (see below).
 
+`make gate-ra` passes on this tree. The synthesized small build (293,172
+cells, macros included) delivers the burst of `lone_9600` equal to the model
+in 894,508 cycles, and started from unknown values it has every control
+output known after reset and reads back its ID and BUILD registers. The units
+that meet the clock in synthesis are laid out (see Layout).
+
 ### Known issues of the random-access demodulator
 
 - The cancellation residual under fading misses −15 dB (−11.7 dB in floating
@@ -548,4 +600,5 @@ corner, so the clock is missed (see below).
   dirty on every pass is not reachable with traffic the model can decode;
   the soak seeds 2 to 41 of `make ra-long` were not run.
 - Not done yet: the targets measured on the design through the top-level
-  harness, coverage of the new RTL, layout, and the release.
+  harness, coverage of the new RTL, layout of the units that miss the clock
+  (ra_fcol, ra_fbuf, ra_det, ra_can and ra_ctrl), and the release.
