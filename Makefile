@@ -132,10 +132,13 @@ run_case  = $(if $(filter $(2),$(call cases,$(1))),+case=$(2))
 # doubles the run time of the top level. The reset cases and the base run of one soak seed per
 # build (small seed 6 has a reset) join the top_* and review_* cases. The touch runs and the other
 # soak seeds added no line or branch when they were measured, and the reconfiguration, counter,
-# queue and target cases run plain. COVERAGE= builds and runs everything plain.
+# queue and target cases run plain. Every CI run of the random-access top level in RA_COV_RUNS
+# takes its own instrumented build, which costs that block about half again its run time. The
+# probe build stays plain. COVERAGE= builds and runs everything plain.
 COVERAGE     ?= yes
 COV_FLAGS    := --coverage-line --coverage-user
 COV_TOP_RUNS := top_% review_% resets_% stress_ci_large_s1_base stress_ci_small_s6_base
+RA_COV_RUNS  := ra_top_%
 
 VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                       --x-assign unique --x-initial unique -O2 $(if $(COVERAGE),$(COV_FLAGS))

@@ -12,7 +12,13 @@ from pathlib import Path
 
 TARGET = 90.0
 UNITS = ["common", "chan", "pwr", "tim", "ddet", "frm", "dec", "ctrl", "out", "top"]
+RA_UNITS = ["common", "ra_fcol", "ra_fbuf", "ra_seq", "ra_det", "ra_dem", "ra_acc", "ra_can", "ra_ctrl",
+            "ra_top"]
 COVER_FILES = "rtl/*/rdm_*_cov.sv"
+RA_COVER_FILES = "dv/coverage/rdm_ra_*_cov.sv"
+# The random-access sections count the block's own RTL, and the demodulator's sections the rest.
+# The units that the block reuses are measured in the demodulator's sections.
+RA_RTL = ("rtl/ra_*", "rtl/common/rdm_ra_*")
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
@@ -101,8 +107,13 @@ def merge(files, work, name):
     return merged
 
 
-def tally(merged, rules):
-    """Per unit: line and branch points, folded over instances, with their hits."""
+def in_ra(file):
+    return any(fnmatch.fnmatchcase(file, pattern) for pattern in RA_RTL)
+
+
+def tally(merged, rules, ra):
+    """Per unit: line and branch points, folded over instances, with their hits. ra selects the
+    random-access block's RTL and cover points, or else the demodulator's."""
     lines = defaultdict(int)
     branches = defaultdict(int)
     covers = defaultdict(int)
@@ -112,13 +123,15 @@ def tally(merged, rules):
         if kind != "user" and excluded(rules, file, 0):  # whole files only
             continue
         if kind == "user":
-            if fnmatch.fnmatchcase(file, COVER_FILES):
+            if fnmatch.fnmatchcase(file, RA_COVER_FILES if ra else COVER_FILES):
                 covers[(file, start, comment)] += count
             continue
         if file.startswith("/"):
             continue  # the simulator's own library
         if not file.startswith("rtl/"):
             raise SystemExit(f"coverage: {file} is neither RTL nor excluded")
+        if in_ra(file) != ra:
+            continue
         for line in span_lines(fields.get("S", ""), start):
             if not excluded(rules, file, line):
                 lines[(file, line)] += count
@@ -152,24 +165,33 @@ def main():
     parser.add_argument("--builds", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--ra-units", nargs="*", default=[])
     parser.add_argument("--top", nargs="+", action="append", default=[],
                         help="a build and the count files of its top-level runs")
+    parser.add_argument("--ra-top", nargs="+", action="append", default=[],
+                        help="a build of the random-access block and the count files of its runs")
     args = parser.parse_args()
 
     problems = []
     results = []
     rules = read_exclusions(args.exclusions)
-    unit_files = [Path(name) for name in args.units]
-    for missing in [name for name in unit_files if not name.exists()]:
-        problems.append(f"missing unit bench counts {missing}")
-    unit_files = readable([name for name in unit_files if name.exists()], problems)
+    bench_files = {}
+    for ra, names in ((False, args.units), (True, args.ra_units)):
+        files = [Path(name) for name in names]
+        for missing in [name for name in files if not name.exists()]:
+            problems.append(f"missing unit bench counts {missing}")
+        bench_files[ra] = readable([name for name in files if name.exists()], problems)
 
     report = ["Line and branch coverage of the RTL (make coverage)", ""]
     report.append(f"Target: {TARGET:.0f}% of lines and {TARGET:.0f}% of branches in each build.")
-    report.append(f"Unit benches: {len(unit_files)} runs, merged into every build.")
+    report.append(f"Unit benches: {len(bench_files[False])} runs, merged into every build of the "
+                  f"demodulator, and {len(bench_files[True])} runs, merged into every build of the "
+                  f"random-access demodulator (ra_*), whose figures count its own RTL only.")
     all_covers = {}
+    sections = [(False, item) for item in args.top] + [(True, item) for item in args.ra_top]
     with tempfile.TemporaryDirectory() as work:
-        for build, *names in args.top:
+        for ra, (build, *names) in sections:
+            unit_files = bench_files[ra]
             top_files = [Path(name) for name in names]
             for missing in [name for name in top_files if not name.exists()]:
                 problems.append(f"{build}: missing top-level counts {missing}")
@@ -178,7 +200,7 @@ def main():
                 problems.append(f"{build}: no counts at all")
                 continue
             merged = merge(unit_files + top_files, work, build)
-            lines, branches, covers = tally(merged, rules)
+            lines, branches, covers = tally(merged, rules, ra)
             line_total, line_hit = figures(lines)
             branch_total, branch_hit = figures(branches)
             for key, count in covers.items():
@@ -187,7 +209,8 @@ def main():
             report += ["", f"Build {build}", "-" * (6 + len(build)), "",
                        f"Top-level runs: {len(top_files)}", "",
                        f"{'unit':8} {'lines':>14} {'line %':>7} {'branches':>14} {'branch %':>8}"]
-            for unit in UNITS + sorted(set(line_total) - set(UNITS)):
+            order = RA_UNITS if ra else UNITS
+            for unit in order + sorted(set(line_total) - set(order)):
                 if unit in line_total or unit in branch_total:
                     report.append(f"{unit:8} {line_hit[unit]:>6} / {line_total[unit]:<5} "
                                   f"{percent(line_hit[unit], line_total[unit]):>7.1f} "
@@ -206,7 +229,7 @@ def main():
             report += ["", "Branches not taken:"]
             report += [f"  {file}:{line}" for file, line in holes] or ["  none"]
 
-    builds = [build for build, *_ in args.top]
+    builds = [build for build, *_ in args.top + args.ra_top]
     for build in args.builds.split():
         if build not in builds:
             problems.append(f"{build}: no section for this build")
@@ -216,7 +239,7 @@ def main():
         problems.append("no cover points in the counts")
     for (file, line, name), counts in sorted(all_covers.items()):
         label = f"{Path(file).stem}.{name or line}"
-        report.append(f"{label:56} " + " ".join(f"{counts.get(build, 0):>8}" for build in builds))
+        report.append(f"{label:56} " + " ".join(f"{counts.get(build, '-'):>8}" for build in builds))
         verdict = "PASS" if any(counts.values()) else f"FAIL never hit ({file}:{line})"
         results.append(f"coverage/cover/{label} {verdict}")
 

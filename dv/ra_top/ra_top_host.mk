@@ -44,20 +44,26 @@ $(RA_TOP_DIR)/large_probe/build.stamp: $(SOURCES) dv/ra_top/harness.cpp
 	    dv/ra_top/harness.cpp -Mdir $(@D)/obj -j 4 > $(@D)/build.log 2>&1; then echo ok > $@; \
 	  else echo "build failed, see $(@D)/build.log" > $@; fi
 
-# $(1) case, $(2) harness build folder, $(3) time limit in seconds
+# $(1) case, $(2) harness build folder, $(3) time limit in seconds, $(4) the folder of an
+# instrumented harness that takes the run instead
 define ra_host_run
-$(RESULTS)/test/ra_top_$(1)_$(2).result: $(RA_TOP_DIR)/$(2)/build.stamp $(RA_CASE_DIR)/$(1).stamp FORCE
+$(call ra_host_run_in,$(1),$(2),$(3),$(or $(4),$(2)))
+endef
+define ra_host_run_in
+$(RESULTS)/test/ra_top_$(1)_$(2).result: $(RA_TOP_DIR)/$(4)/build.stamp $(RA_CASE_DIR)/$(1).stamp FORCE
 	@$(CHECK) $$@ test/ra_top_$(1)_$(2) $(3) "TEST PASSED" -- sh -c \
-	  'cat $(RA_TOP_DIR)/$(2)/build.stamp $(RA_CASE_DIR)/$(1).log; \
-	   grep -qx ok $(RA_TOP_DIR)/$(2)/build.stamp && grep -qx ok $(RA_CASE_DIR)/$(1).stamp && \
-	   exec $(RA_TOP_DIR)/$(2)/obj/Vrdm_ra_top +case=$(RA_CASE_DIR)/$(1) \
+	  'cat $(RA_TOP_DIR)/$(4)/build.stamp $(RA_CASE_DIR)/$(1).log; rm -f $(call ra_counts,$(4),$(1)); \
+	   mkdir -p $(RA_TOP_DIR)/$(2); \
+	   grep -qx ok $(RA_TOP_DIR)/$(4)/build.stamp && grep -qx ok $(RA_CASE_DIR)/$(1).stamp && \
+	   exec $(RA_TOP_DIR)/$(4)/obj/Vrdm_ra_top +case=$(RA_CASE_DIR)/$(1) \
 	   +spacing=$$$$(cat $(RA_CASE_DIR)/$(1)/spacing_$(firstword $(subst _, ,$(2))).txt) \
 	   +apb=apb_$(firstword $(subst _, ,$(2))).txt +ready=50 +seed=$(RA_SEED) \
 	   +dump=$(RA_TOP_DIR)/$(2)/$(1).packets $$$$(cat $(RA_CASE_DIR)/$(1)/options.txt) \
 	   $$$$(cat $(RA_CASE_DIR)/$(1)/options_$(firstword $(subst _, ,$(2))).txt 2>/dev/null) \
 	   +verilator+rand+reset+2 +verilator+seed+$(RA_SEED)'
+counts_$(RESULTS)/test/ra_top_$(1)_$(2).result := $(call ra_counts,$(4),$(1))
 endef
-$(foreach b,$(RA_BUILDS),$(foreach c,$(RA_HOST_CASES_$(b)),$(eval $(call ra_host_run,$(c),$(b),900))))
+$(foreach b,$(RA_BUILDS),$(foreach c,$(RA_HOST_CASES_$(b)),$(eval $(call ra_host_run,$(c),$(b),900,$(call ra_variant,$(b),ra_top_$(c)_$(b))))))
 $(foreach c,$(RA_PROBE_CASES),$(eval $(call ra_host_run,$(c),large_probe,900)))
 $(foreach c,time_sharing,$(eval $(call ra_host_run,$(c),large_probe,3600)))
 $(foreach c,w4_transition dropped_frames,$(foreach b,$(RA_BUILDS),$(eval $(call ra_host_run,$(c),$(b),3600))))
