@@ -3,7 +3,6 @@ module rdm_ra_admit_cov (
     input logic clk,
     input logic rst_n,
     input logic range_bad,     // a field outside its range
-    input logic frame_large,   // N_S·L_S over the frame limit
     input logic block_small,   // R·C under the minimum
     input logic no_fit,        // sync word, block and guards longer than a slot
     input logic quota_small,
@@ -16,8 +15,6 @@ module rdm_ra_admit_cov (
   // REFUSAL REASONS
   c_refuse_range :
   cover property (@(posedge clk) disable iff (!rst_n) range_bad);
-  c_refuse_frame_size :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_large);
   c_refuse_block_size :
   cover property (@(posedge clk) disable iff (!rst_n) block_small);
   c_refuse_slot_fit :
@@ -41,7 +38,6 @@ bind rdm_ra_ctrl_admit rdm_ra_admit_cov u_cov (
     .clk(clk),
     .rst_n(rst_n),
     .range_bad(stage[1] && s1_enable && !s1_range_ok),
-    .frame_large(stage[1] && s1_enable && s1_range_ok && s1_sym > SYM_W'(FRAME_SYM_MAX)),
     .block_small(stage[1] && s1_enable && s1_range_ok && s1_rc < RC_W'(RC_MIN)),
     .no_fit      (stage[1] && s1_enable && s1_range_ok && FIT_W'(s1_fit_need) + FIT_W'(s1_rc) > FIT_W'(s1_ls)),
     .quota_small(stage[1] && s1_enable && s1_range_ok && s1_quota < min_pages),
