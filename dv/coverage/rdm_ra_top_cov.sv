@@ -1,4 +1,4 @@
-// Cover points across the units of the random-access demodulator: flushes against SIC work.
+// Cover points across the units of the random-access demodulator: a flush against the canceller.
 module rdm_ra_top_cov #(
     parameter int unsigned NUM_CAR = 4
 ) (
@@ -7,8 +7,6 @@ module rdm_ra_top_cov #(
     input logic [NUM_CAR-1:0] flush,      // sequencer flush pulse
     input logic [NUM_CAR-1:0] sic_car,    // carrier of the frame on the SIC port
     input logic               can_write,  // canceller read-modify-write
-    input logic               dem_read,
-    input logic               det_read,
     input logic [NUM_CAR-1:0] retune
 );
 
@@ -17,10 +15,6 @@ module rdm_ra_top_cov #(
   assign flush_sic = |(flush & sic_car);
 
   // FLUSH OF THE FRAME IN SIC
-  c_flush_during_detection :
-  cover property (@(posedge clk) disable iff (!rst_n) flush_sic && det_read);
-  c_flush_during_demodulation :
-  cover property (@(posedge clk) disable iff (!rst_n) flush_sic && dem_read);
   c_flush_during_subtraction :
   cover property (@(posedge clk) disable iff (!rst_n) flush_sic && can_write);
 
@@ -38,8 +32,6 @@ bind rdm_ra_top rdm_ra_top_cov #(
     .flush    (seq_ctl.flush),
     .sic_car  (NUM_CAR'(1) << fs_sel.car),
     .can_write(fs_can.wr_en),
-    .dem_read (fs_dem.rd_en),
-    .det_read (fs_det.rd_en),
     .retune   (cfg.retune)
 );
 

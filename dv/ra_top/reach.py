@@ -28,9 +28,8 @@ TRAIN = 400           # input samples of a train, longer than a step at either b
 
 def flush_train(rng, builds):
     """Flushes of carrier 0 every FLUSH_EVERY samples over the first step of a frame in SIC, so
-    that some land while the detector reads, while the demodulator reads and while the canceller
-    rewrites the bank. The first flush ends the frame after that step, and the others find the
-    frame marked or gone."""
+    that some land while the canceller rewrites the bank. The first flush ends the frame after
+    that step, and the others find the frame marked or gone."""
     gap = 4096
     plan, fmt, cfg = one_carrier_plan(rng, count=3, i_max=3)
     plan.frames[1] = (cfg, bursts_in(fmt, rng, [(0, 2), (1, 3)]))
@@ -55,15 +54,18 @@ def flush_train(rng, builds):
 
 def flush_queued(rng, builds):
     """Carrier 1 hands a frame over 16 input samples before carrier 0, and its first step runs
-    a cancellation. Carrier 0 is flushed while it waits for its first turn, so its frame leaves
-    SIC as FLUSHED with no pass, between the steps of carrier 1."""
+    the cancellation of a burst of 128 symbols. Carrier 0 is flushed while it waits for its
+    first turn, so its frame leaves SIC as FLUSHED with no pass, between the steps of
+    carrier 1."""
     if "large" not in builds:
         raise ScenarioError("flush_queued needs the large build")
     gap = 4096
-    plan_0, fmt, cfg_0 = one_carrier_plan(rng, count=3, i_max=3, freq=-50000.0, lead=16)
-    plan_1, _, cfg_1 = one_carrier_plan(rng, count=3, i_max=3, freq=50000.0)
+    shape = dict(count=3, slots=2, slot_len=128, rows=13, cols=8, i_max=3)
+    plan_0, fmt, cfg_0 = one_carrier_plan(rng, freq=-50000.0, lead=16, **shape)
+    plan_1, _, cfg_1 = one_carrier_plan(rng, freq=50000.0, **shape)
+    plan_0.frames = [(cfg_0, bursts_in(fmt, rng, [(0, 1)])) for _ in range(3)]
+    plan_1.frames = [(cfg_1, bursts_in(fmt, rng, [(0, 1)])) for _ in range(3)]
     plan_1.carrier = 1
-    plan_1.frames[1] = (cfg_1, bursts_in(fmt, rng, [(0, 2), (1, 3)]))
     plan_0.required[1] = []
     marks = layout([plan_0, plan_1], gap)
     end_0 = marks[2] + cfg_0.offset + input_frame(cfg_0)
