@@ -225,6 +225,135 @@ slower than their budgets), each acceptor outcome, a dropped packet with its
 flag, a storage saturation, a reset with a packet in flight, and a flush in
 each part of a step.
 
+Cases for cover points
+----------------------
+
+These host-driven cases are written by ``dv/ra_top/reach.py`` and listed in
+``dv/ra_top/reach.mk``. Each one is built to reach cover points that no other
+case reaches, and is checked against the model like the cases above.
+
+==============  ======  ================================================================
+case            builds  stimulus and what it checks
+==============  ======  ================================================================
+flush_train     both    a FLUSH every 2 input samples over 400 samples from 40 samples
+                        after a frame's hand-over, so that flushes meet the frame's
+                        first step while the canceller rewrites the bank; the frame ends
+                        after that step, and the later flushes find it marked or gone
+flush_queued    large   carrier 1 hands over a frame 16 input samples before carrier 0
+                        and its first step runs a cancellation; carrier 0 is flushed
+                        while it waits for its first turn and leaves SIC as FLUSHED with
+                        no pass
+flush_pending   both    a commit in the middle of a frame's collection waits in PENDING,
+                        and a FLUSH 256 samples later takes it over; the frame is CUT and
+                        the new set applies at once
+capped          both    I_MAX = 1 with a burst in each frame; the cancellation marks its
+                        own slot again, so every traffic frame ends CAPPED
+two_decoded     both    two bursts in slot 1 at δ = −G and +G, the later one 6 dB
+                        stronger; the weaker burst's sync word lies before the stronger
+                        burst, so the detector gives both as candidates of one visit, and
+                        the stronger one's cancellation clears the weaker one's payload
+                        for the second; the generator draws again until the model decodes
+                        both in that visit
+==============  ======  ================================================================
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the block's own RTL
+(``rtl/ra_*`` and ``rtl/common/rdm_ra_*``) in sections ``ra_large`` and
+``ra_small``, apart from the demodulator's sections. The units that the block
+reuses (channelizer, decoder, output unit, RAM wrappers) are measured in the
+demodulator's sections. Every CI run of the top-level cases above takes an
+instrumented harness (``BUILD_cov``), and the runs of the ra_det and ra_can
+testbenches are merged into both sections. The cover points are the cover
+properties of the modules ``dv/coverage/rdm_ra_*_cov.sv``, which the
+instrumented harness binds into the units, and a point passes when a run of
+either build hits it.
+
+========  ======================  ======================  ============  =================
+section   lines                   branches                cover points  measured by
+========  ======================  ======================  ============  =================
+ra_large  2,472 of 2,501 (98.8%)  1,045 of 1,083 (96.5%)  45 of 46      ``make coverage``
+ra_small  2,464 of 2,501 (98.5%)  1,033 of 1,083 (95.4%)  44 of 46      ``make coverage``
+========  ======================  ======================  ============  =================
+
+All 46 cover points are hit in one build or the other. The target is 90% of
+lines and of branches in each section. The figures were taken with
+``COV_SECTIONS='ra_large ra_small'``, which runs the block's cases alone. The
+close pair (a known issue) stops at generation and writes no counts, so it is
+listed in dv/known_issues.txt for coverage too.
+
+The front end's table of interpolation weights is left out of the line
+figures (dv/coverage/exclusions.txt), because the simulator counts the calls
+of a table function but never its case items. Nothing else is excluded. The
+lines and branches that stay missed fall in these groups.
+
+* Defaults of state machines whose every state is decoded (the acceptor's
+  two machines, the sequencer's engine and the register read mux). No state
+  value reaches them.
+* Branches on a build parameter. ``NUM_CAR > 1`` selects the carrier index
+  or zero, so each build takes one side only. In the small build the
+  per-carrier selects of the acceptor, sequencer, register block, shadow sets
+  and admission never meet a carrier other than 0, the round robin never
+  passes a carrier, and no second carrier's step can delay a frame's first
+  turn, so a flush between steps and FLUSHED with no pass are met in the
+  large build only.
+* The waiting frame and the DROPPED frame of the sequencer and the collector
+  (see below).
+* Handshakes that never wait. The sequencer asks the detector, demodulator
+  and canceller only when they are idle, and the decoder and the canceller's
+  front end always take a request when it comes, so the not-ready side of
+  these waits is never taken.
+* Limits that the traffic does not reach: the canceller's timing estimate
+  at either end of the frame and its offset saturating at 16 bits, a phase
+  slope with a negative real part (an offset error of more than a quarter
+  turn over the lag), zero power or slope in the re-estimation, a stall of
+  the regeneration's source, a subtraction that saturates, the demodulator's
+  soft symbols saturating, a zero correlation sum at a candidate (an
+  eligible position has a nonzero sum), a fine timing below the frame start,
+  two drop events of one carrier in one cycle, more decoder items than the
+  payload register holds, the gain track's segment index at its last
+  register, and a frame count reaching 255.
+
+The cover modules hold these points.
+
+=======================  ==================================================================
+module                   points
+=======================  ==================================================================
+``rdm_ra_seq_cov``       each status of a frame that leaves SIC (DONE, CAPPED, FLUSHED),
+                         FLUSHED with no pass, a step followed in the same pass and in a
+                         new pass, a flush inside a step and between steps, 0, 1 and 2
+                         candidates a visit, both candidates of a visit decoded, a twin
+                         cancelled before and after its slot's visit in the pass, and a
+                         cancellation that marks the slot before or after its own slot or
+                         its twin's
+``rdm_ra_fcol_cov``      a frame dropped as CUT, SHORT and RETUNE, a stored sample that
+                         saturates
+``rdm_ra_acc_cov``       each acceptor outcome (OK, CRC, HEADER, DUP)
+``rdm_ra_can_cov``       a span clipped at the start and at the end of the frame
+``rdm_ra_admit_cov``     each admission rule refusing an enabled set alone (a field out
+                         of range, R·C under 18, a burst that does not fit its slot, a
+                         quota under one packet, the pool sum, the set's own bound, the
+                         active set's bound) and a disabled set admitted
+``rdm_ra_regs_cov``      a COMMAND for a carrier at or above NUM_CAR (small build), with
+                         both or neither bit, a COMMIT in PENDING and in DRAINING, a FLUSH
+                         in PENDING and in DRAINING, a shadow write in PENDING and a
+                         coefficient write to a locked bank
+``rdm_ra_top_cov``       a flush of the frame in SIC while the canceller rewrites the bank
+                         (its read-modify-write), a retune
+=======================  ==================================================================
+
+Two conditions of the plan have no cover point in simulation. A DROPPED
+frame and a frame waiting in the sequencer both need a frame to stay in SIC
+for longer than the collection of the next one. A slot of 48 symbols lasts
+at least 52,224 cycles at the channelizer's minimum spacing, and only
+decodable bursts make a step long (the largest canceller command takes
+5,751 cycles), so no traffic the model can resolve reaches them (see the
+open point on DROPPED below). The formal job's cover task reaches the waiting
+frame (``cover_waiting`` in formal/rdm_ra_sic_chk.sv). The rule
+N_S·L_S ≤ 2,048 cannot refuse a set alone, because the ranges of N_S and L_S
+already keep the product at or under 2,048, so it has no point either.
+
 Open points
 -----------
 
@@ -251,8 +380,3 @@ Open points
 * The sample spacing of the small build follows the channelizer budget that
   the cases assume (four rate units a carrier), which makes its cases two to
   three times longer than on the large build.
-* Cover points to come: candidates per visit (0, 1, 2), each acceptor
-  outcome, a cancellation span that reaches the previous and the next slot,
-  spans clipped at both frame ends, a twin below and above the own slot, a
-  full resolved table, CAPPED and FLUSHED frames, and every frame drop
-  status.

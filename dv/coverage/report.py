@@ -173,6 +173,7 @@ def main():
     args = parser.parse_args()
 
     problems = []
+    absent = []  # runs that wrote no counts, named so that a known failing run can be listed
     results = []
     rules = read_exclusions(args.exclusions)
     bench_files = {}
@@ -194,7 +195,7 @@ def main():
             unit_files = bench_files[ra]
             top_files = [Path(name) for name in names]
             for missing in [name for name in top_files if not name.exists()]:
-                problems.append(f"{build}: missing top-level counts {missing}")
+                absent.append((f"{build}/{missing.stem}", f"missing top-level counts {missing}"))
             top_files = readable([name for name in top_files if name.exists()], problems)
             if not top_files and not unit_files:
                 problems.append(f"{build}: no counts at all")
@@ -244,6 +245,7 @@ def main():
         results.append(f"coverage/cover/{label} {verdict}")
 
     results += [f"coverage/counts FAIL {problem}" for problem in problems]
+    results += [f"coverage/counts/{name} FAIL {problem}" for name, problem in absent]
     report += ["", "Results", "-------", ""] + results
     Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     Path(args.out).write_text("\n".join(report) + "\n")

@@ -17,8 +17,7 @@ from host import (ALIGN, Program, ScenarioError, banks_for, bursts_in, carrier_r
                   start_program)
 from rdm_model.fixed.vectors import coefficient_banks  # noqa: E402
 from rdm_model.ra import traffic  # noqa: E402
-from rdm_model.ra.fixed import chain  # noqa: E402
-from rdm_model.ra.fixed import acc, admit, seq, timeline  # noqa: E402
+from rdm_model.ra.fixed import acc, admit, chain, seq, timeline  # noqa: E402
 from rdm_model.ra.fixed.config import replace  # noqa: E402
 
 DRAWS = 8             # draws of the two-candidate case before it gives up
