@@ -8,8 +8,8 @@
 # channelizer, decoder and output stage differ there from the demodulator's layouts, so they are
 # laid out again under their own names (ra_chan, ra_dec, ra_out) at four channels with the
 # demodulator's wrappers. ra_chan has 45,891 cells at four channels and stays there, because at one
-# channel its delay line falls under the macro size and it grows to 70,658 cells. ra_det (43,651
-# cells) and ra_can (104,253) have no size parameter, so neither can be reduced. ra_fbuf holds 64
+# channel its delay line falls under the macro size and it grows to 70,658 cells. ra_det (45,206
+# cells) and ra_can (105,577) have no size parameter, so neither can be reduced. ra_fbuf holds 64
 # two-port 1024x32 macros at four carriers.
 
 PNR_UNITS      ?= ddet dec frm tim pwr out chan ctrl
