@@ -304,37 +304,53 @@ layouts (the decoder's job queue, for one, is sized by the channel count).
 ra_chan stays at four channels with 45,891 cells, because at one channel its
 delay line falls under the macro size and it grows to 70,658 cells.
 
-We laid out only the units whose synthesis meets 61.44 MHz, one at a time on
-two cores (`PNR_CORES=2`), in about 20 minutes each. `make pnr-check`
-passed all 36 checks of these layouts, and `make pnr-eq` proved each of them
-in under 90 s. ra_seq, ra_acc and ra_dem need no setting beyond the reset,
-and ra_chan, ra_dec and ra_out take the demodulator's settings for rdm_chan,
+We lay out only the units whose unit synthesis (`make pnr-synth-ra_UNIT`)
+meets 61.44 MHz, one make call per unit on two cores (`PNR_CORES=2`).
+
+- ra_seq, ra_dec, ra_acc, ra_out and ra_chan synthesize from this tree to
+  netlists identical to those laid out before the random-access units were
+  pipelined, so their rows are from those runs. `make pnr-check` passed all
+  36 checks of these layouts, and `make pnr-eq` proved each of them in under
+  90 s.
+- ra_dem, whose RTL changed, and ra_fbuf, which now meets the clock in
+  synthesis (+0.56 ns), were laid out again from this tree
+  (`make pnr-layout-ra_dem` and `make pnr-layout-ra_fbuf`, 10 and 13 minutes
+  on a shared machine). `make pnr-check` passed all 12 checks of the two, and
+  `make pnr-eq` proved both (22 s and 2 s).
+
+ra_seq, ra_acc, ra_dem and ra_fbuf need no setting beyond the reset, and
+ra_chan, ra_dec and ra_out take the demodulator's settings for rdm_chan,
 rdm_dec and rdm_out (tools/README.rst).
 
 | unit | size | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| ra_seq | 4 carriers | 10,701 | 764 | +7.066 | +0.466 | +8.407 | +0.157 | 0 | proved |
-| ra_dec | 4 channels | 19,119 | 1,282 | +2.197 | +0.406 | +2.573 | +0.142 | 0 | proved |
-| ra_acc | 4 carriers | 24,525 | 1,131 | +2.354 | +0.353 | +2.651 | +0.187 | 0 | proved |
-| ra_dem | no parameter | 29,208 | 1,280 | +6.690 | +0.394 | +8.299 | +0.163 | 0 | proved |
-| ra_out | 4 channels, 2,048 words | 29,509 | 1,728 | +5.364 | +0.434 | +7.742 | +0.125 | 0 | proved |
-| ra_chan | 4 channels | 45,891 | 2,056 | +6.533 | +0.318 | +8.129 | +0.122 | 0 | proved |
+| ra_fbuf | 4 carriers | 2,667 | 6,991 | +2.232 | +0.537 | +6.545 | +0.224 | 0 | proved |
+| ra_seq | 4 carriers | 10,701 | 764 | +7.066 | +0.466 | +8.407 | +0.157 | 0 | proved (earlier layout) |
+| ra_dec | 4 channels | 19,119 | 1,282 | +2.197 | +0.406 | +2.573 | +0.142 | 0 | proved (earlier layout) |
+| ra_acc | 4 carriers | 24,525 | 1,131 | +2.354 | +0.353 | +2.651 | +0.187 | 0 | proved (earlier layout) |
+| ra_dem | no parameter | 29,701 | 1,291 | +6.133 | +0.386 | +8.041 | +0.182 | 0 | proved |
+| ra_out | 4 channels, 2,048 words | 29,509 | 1,728 | +5.364 | +0.434 | +7.742 | +0.125 | 0 | proved (earlier layout) |
+| ra_chan | 4 channels | 45,891 | 2,056 | +6.533 | +0.318 | +8.129 | +0.122 | 0 | proved (earlier layout) |
 
-The other units miss the clock in synthesis (`make pnr-synth-ra_UNIT`) and
-were not laid out, so `make pnr-check` fails on their missing figures. Their
-worst paths are these.
+Slacks are in ns. ra_fbuf's cells include its 64 two-port 1024×32 macros,
+16.9 mm² of SRAM.
 
-| unit | size | cells | setup slack (ns) | worst path |
+Four units are not laid out, so `make pnr-check` fails on their missing
+figures. ra_fcol and ra_ctrl miss the clock in unit synthesis. Both worst
+paths start at a unit input, which carries the ports' 6.5 ns input delay.
+ra_fcol's netlist is the same as before the pipelining. ra_det and ra_can
+meet the clock but are over 40,000 cells and have no size parameter, so they
+will have to be laid out by their sub-units.
+
+| unit | size | cells | setup slack (ns) | reason |
 |---|---|---|---|---|
-| ra_fcol | 4 carriers | 12,841 | −1.11 | frame mark stamp input to a carrier's start stamp register |
-| ra_fbuf | 4 carriers | 2,555 | −3.95 | SIC user select input, through the bank decode, to the address pins of 64 macros on one unbuffered net |
-| ra_det | no parameter | 43,651 | −0.79 | step counter of the fine-timing CORDIC to its x register |
-| ra_can | no parameter | 104,253 | −3.55 | trial register of the timing divider to its remainder register |
-| ra_ctrl | 4 carriers | 20,203 | −0.75 | accept event input to a carrier's 32-bit counter |
+| ra_fcol | 4 carriers | 12,841 | −1.11 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
+| ra_ctrl | 4 carriers | 21,060 | −1.03 | misses the clock from the accept event input to a carrier's 32-bit event counter |
+| ra_det | no parameter | 45,206 | +2.36 | over 40,000 cells |
+| ra_can | no parameter | 105,577 | +2.71 | over 40,000 cells |
 
-ra_det and ra_can are also over 40,000 cells and have no size parameter, so
-they will have to be laid out by their sub-units. ra_fbuf holds 64 two-port
-1024×32 macros, 16.9 mm² of SRAM.
+Cells and slacks of this table are from `make pnr-synth-ra_UNIT` at the slow
+corner.
 
 ## Known issues
 
@@ -600,5 +616,6 @@ that meet the clock in synthesis are laid out (see Layout).
   dirty on every pass is not reachable with traffic the model can decode;
   the soak seeds 2 to 41 of `make ra-long` were not run.
 - Not done yet: the targets measured on the design through the top-level
-  harness, coverage of the new RTL, layout of the units that miss the clock
-  (ra_fcol, ra_fbuf, ra_det, ra_can and ra_ctrl), and the release.
+  harness, coverage of the new RTL, layout of ra_fcol and ra_ctrl (which
+  miss the clock in unit synthesis) and of ra_det and ra_can (by sub-unit),
+  and the release.
