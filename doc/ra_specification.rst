@@ -1555,9 +1555,28 @@ and sends the channelizer an APPLY marker. The frame collector drops the first
 frame started from cycle n + 1 on as RETUNE, because it begins inside the
 filters' fill transient.
 
-The injection sample is the first sample accepted (``sched.sample_valid``) in
-cycle n or later. ``sched.inject_due[c]`` rises in the cycle after that
-acceptance, and falls in the cycle after the marker slot
+The injection sample depends on whether the commit waited for a frame:
+
+* If a frame of the carrier was in collection in some cycle from the cycle
+  after PREADY to cycle n, cycle n follows that frame's last sample, and the
+  injection sample is the input sample whose stamp is e + 128, where e is the
+  stamp of the frame's last stored sample.
+* Otherwise, and always for a flush, the injection sample is the first sample
+  accepted (``sched.sample_valid``) in cycle n or later.
+
+The first rule is stated in input samples because cycle n follows the frame's
+last item by the channelizer's delay in cycles, which depends on the sample
+spacing and on the other carriers. 128 input samples cover that delay at every
+spacing the block supports. The channelizer needs at most 66·NUM_CAR + 47
+cycles from a sample to its item (Raichur-DEMOD specification, Control) and
+the collector 3 more, which is 16 input samples at the large build's minimum
+spacing of 20 cycles. 128 is also a multiple of the item spacing at every rate
+(16, 32 and 64 input samples), so the restarted filters keep the output grid
+of the frames before the commit. A frame that starts between cycle n + 1 and
+the injection sample is the RETUNE frame.
+
+``sched.inject_due[c]`` rises in the cycle after the injection sample is
+accepted, and falls in the cycle after the marker slot
 (``sched.inject_valid`` with ``inject_ch`` = c). The ``sched.pend_*`` fields of
 the carrier are the active set's, so they are stable from cycle n + 1 until
 the next apply. ``sched.active_en[c]`` takes the new ENABLE in the cycle after
