@@ -965,6 +965,58 @@ def commit_inside(rng, builds):
     return case
 
 
+INJECTION_DELAY = 128   # input samples from the last sample of a frame to the injection sample
+                        # of a channelizer change committed while it was collected
+
+
+def commit_retune_inside(rng, builds):
+    """A commit of a new frequency and bank while a frame is collected. The frame finishes under
+    the old set, the next one is RETUNE, and the one after it is resolved under the new set with
+    the channelizer restarted at the injection sample, which lies INJECTION_DELAY input samples
+    after the stamp of the last sample of the frame in collection."""
+    gap = 2048
+    plan, fmt, cfg = one_carrier_plan(rng, count=3)
+    moved = replace(cfg, freq=tx.word_from_frequency(-45000.0) & 0xFFFFFFFF, bank=1)
+    plan.frames[1] = (moved, plan.frames[1][1])
+    plan.frames[2] = (moved, plan.frames[2][1])
+    plan.required[1] = []
+    marks = layout([plan], gap)
+    inside = ALIGN * ((marks[1] + cfg.offset + input_frame(cfg) // 2) // ALIGN)
+
+    # the frame in collection at the commit, as the old set alone would collect it
+    before = Program(builds[0])
+    start_program(before, banks_for([cfg, moved]))
+    before.set_carrier(0, 0, cfg)
+    probe = Case("commit_retune_inside", synthesize(air_of([plan]), marks,
+                                                    case_length([plan], marks), rng,
+                                                    noise_for(2)), marks, {builds[0]: before})
+    model(probe, {builds[0]: before}, marks)
+    line = probe.lines[0]
+    frame = frame_at(line, marks, 0, cfg)
+    if frame is None or not frame.first_stamp < inside <= line.ends[frame.number]:
+        raise ScenarioError("the commit is not inside traffic frame 0")
+    injection = line.ends[frame.number] + INJECTION_DELAY
+
+    programs = {}
+    for build in builds:
+        p = Program(build)
+        start_program(p, banks_for([cfg, moved]))
+        p.set_carrier(0, 0, cfg)
+        pending = admit.state_word(p.control, 0, collecting=True) & ~3 | admit.PENDING
+        p.shadow(inside, 0, moved)
+        p.command(inside, 0, event_sample=injection)
+        p.read(inside, carrier_reg(0, STATE), pending, 0)
+        programs[build] = p
+    case = finish("commit_retune_inside", [plan], marks, programs, rng, gap,
+                  samples=probe.samples)
+    statuses = [f.status for f in case.lines[0].frames]
+    if statuses != [seq.RETUNE, seq.DONE, seq.RETUNE, seq.DONE]:
+        raise ScenarioError("frame statuses %s" % statuses)
+    case.truth.append("# commit before sample %d, frame %d ends at stamp %d, injection sample %d"
+                      % (inside, frame.number, line.ends[frame.number], injection))
+    return case
+
+
 # FLUSH
 
 def flush_case(name, rng, builds, where, probe=None):
@@ -1155,6 +1207,39 @@ def saturation(rng, builds):
     subtraction = sum(r.sub_saturations for r in case.lines[0].results.values())
     case.truth.append("# %d saturations, %d of them in subtractions" % (counts["SATURATIONS"],
                                                                           subtraction))
+    return case
+
+
+def sub_saturation(rng, builds):
+    """Two bursts near full scale share a slot at a storage shift of 0, one of them with a clean
+    twin. Cancelling that twin in the shared slot leaves the other burst above 12 bits where the
+    two were in antiphase, so the read-modify-write saturates, and the other burst is then
+    detected and decoded on the saturated residual."""
+    gap = 2048
+    for attempt in range(10):
+        plan, fmt, cfg = one_carrier_plan(rng, count=2, shift=0, i_max=3)
+        for j in range(2):
+            plan.frames[j] = (cfg, [traffic.make_burst(fmt, rng, (0, 2)),
+                                    traffic.make_burst(fmt, rng, (2, 3))])
+        plan.level_dbfs = -12.0
+        marks = layout([plan], gap)
+        programs = {}
+        for build in builds:
+            p = Program(build)
+            standard_host(p, [plan], marks, gap)
+            programs[build] = p
+        try:
+            case = finish("sub_saturation", [plan], marks, programs, rng, gap)
+        except ScenarioError:
+            continue
+        results = case.lines[0].results.values()
+        if all(r.sub_saturations for r in results if r.judged):
+            break
+    else:
+        raise ScenarioError("no draw saturated a subtraction in every frame")
+    counts = timeline.counters(case.lines[0])
+    case.truth.append("# draw %d: %d saturations, of them in subtractions %s" % (
+        attempt, counts["SATURATIONS"], [r.sub_saturations for r in results]))
     return case
 
 
@@ -1379,37 +1464,136 @@ def w4_transition(rng, builds):
     return case
 
 
-# DROPPED FRAMES
+# WORST LOAD AND DROPPED FRAMES
+
+def peeling_chain(fmt, rng, top, links):
+    """Bursts that resolve one a pass down from slot `top`. Burst p sits in slots top - p and
+    top - p - 1, and its lower copy collides at equal power and timing with burst p + 1, which
+    therefore decodes only in the pass after burst p is cancelled. A burst with a wrong CRC
+    blocks the lowest slot, because an undisturbed twin there would undo the chain from below
+    in the first pass. Returns the bursts, the blocking one last."""
+    bursts = [traffic.make_burst(fmt, rng, (top - p, top - p - 1), delta=0.0)
+              for p in range(links)]
+    bottom = top - links
+    payload = header_payload(fmt, rng, 2, bottom, bottom, crc_error=True)
+    bursts.append(traffic.make_burst(fmt, rng, (bottom,), delta=0.0, payload=payload))
+    return bursts
+
+
+def chain_frame(fmt, rng, i_max):
+    """Chains stacked from the top slot down, the first as long as the passes allow. With
+    G = 0 and L_sync + R·C = L_S every cancellation also dirties both neighbours of each copy.
+    Returns the bursts and the indices of those that must be delivered."""
+    bursts, required = [], []
+    top = fmt.num_slots - 1
+    while top >= 1:
+        links = min(i_max, top)
+        chain = peeling_chain(fmt, rng, top, links)
+        required += range(len(bursts), len(bursts) + links)
+        bursts += chain
+        top -= links + 1
+    return bursts, required
+
+
+def visits_per_pass(result):
+    counts = {}
+    for number, _, _ in result.visits:
+        counts[number] = counts.get(number, 0) + 1
+    return [counts[p] for p in sorted(counts)]
+
+
+def chain_plans(rng, slots, slot_len, rows, cols, count):
+    fmt = fmt_of(9600, slots=slots, slot_len=slot_len, guard=0, rows=rows, cols=cols, replicas=2)
+    plans = []
+    for carrier in range(4):
+        cfg = carrier_cfg(fmt, ISOLATION_FREQS[carrier], 0, i_max=8, quota=8)
+        cfg = replace(cfg, i_max=admit.largest_i_max(cfg, 4))
+        frames, required = [], {}
+        for j in range(count):
+            bursts, needed = chain_frame(fmt, rng, cfg.i_max)
+            frames.append((cfg, bursts))
+            required[j] = needed
+        plans.append(Plan(carrier, frames, required=required))
+    return plans
+
+
+def chain_truth(case, cfg, spacing):
+    rows = []
+    for carrier, line in sorted(case.lines.items()):
+        for frame in line.frames:
+            result = line.results.get(frame.number)
+            if result is not None:
+                rows.append("# carrier %d frame %d: status %d, slots visited in passes 1 to %d: %s"
+                            % (carrier, frame.number, result.status, result.passes,
+                               " ".join(str(v) for v in visits_per_pass(result))))
+    period = cfg.frame_symbols * (256 >> cfg.rate)
+    rows.append("# N_S %d, L_S %d, R·C %d, I_MAX %d, bound %d cycles, frame period %d cycles at "
+                "%d cycles a sample" % (cfg.num_slots, cfg.slot_len, cfg.block_length, cfg.i_max,
+                                        admit.bound(cfg, 4), period * spacing, spacing))
+    return rows
+
+
+def worst_load(rng, builds, name, slots, slot_len, rows, cols, count):
+    """Four carriers at 9,600 sym/s with the largest admitted I_MAX, frames back to back at the
+    minimum spacing of the set. Each frame holds peeling chains, so every pass cancels bursts
+    and keeps the slots around them dirty, and the longest chain reaches the last pass. Every
+    frame must leave SIC within its bound, measured from its hand-over, and none is dropped."""
+    if "large" not in builds:
+        raise ScenarioError("the worst load needs the large build")
+    gap = 1024
+    failures = []
+    for attempt in range(6):
+        plans = chain_plans(rng, slots, slot_len, rows, cols, count)
+        marks = layout(plans, gap)
+        p = Program("large")
+        standard_host(p, plans, marks, gap)
+        try:
+            case = finish(name, plans, marks, {"large": p}, rng, gap)
+        except ScenarioError as error:
+            failures.append(str(error))
+            continue
+        i_max = plans[0].frames[0][0].i_max
+        short = [(c, f.number) for c, line in case.lines.items() for f in line.frames
+                 if f.bank is not None and line.results[f.number].passes < i_max]
+        if not short:
+            break
+        failures.append("frames %s end before the last pass" % short)
+    else:
+        raise ScenarioError("; ".join(failures))
+    cfg = plans[0].frames[0][0]
+    case.options.append("+sic_bounds=sic_bounds.txt")
+    case.extra_files["sic_bounds.txt"] = "".join("%d %d\n" % (c, admit.bound(cfg, 4))
+                                                  for c in range(4))
+    # the last output comes in the last pass of the last frame, so a few steps cover the rest
+    case.drain = DRAIN_MARGIN + 16 * admit.S_MAX
+    case.truth += chain_truth(case, cfg, case.spacing["large"]) + ["# draw %d" % attempt]
+    return case
+
 
 def dropped_frames(rng, builds):
-    """Frames back to back at a spacing below the minimum of the set: the sequencer still
-    holds both banks when a frame starts, so frames are DROPPED. Which ones depends on cycle
-    timing, so each frame is delivered whole or not at all, and the frames resolved plus the
-    frames dropped must add up to the frames started."""
-    gap = 64
-    fmt = fmt_of(9600, slots=2, slot_len=128, guard=2, rows=12, cols=8, replicas=2)
-    cfg = carrier_cfg(fmt, 20000.0, 0, i_max=4)
-    frames = [(cfg, [traffic.make_burst(fmt, rng, (0, 1), power_db=p) for p in (12.0, 0.0)])
-              for _ in range(8)]
-    plan = Plan(0, frames, required={j: [] for j in range(8)})
-    marks = layout([plan], gap)
-    p = Program("large")
-    standard_host(p, [plan], marks, gap)
-    programs = {"large": p}
-    case = finish("dropped_frames", [plan], marks, programs, rng, gap, closing=False)
-    line = case.lines[0]
-    started = len(line.frames)
-    # every frame may be dropped, so the expected file lists each one as all or nothing
-    groups = {f.number: [0, len(out.packets(0, line.results[f.number].items))]
-              for f in line.frames if f.bank is not None}
-    case.extra_files["expected_0.txt"] = expected_text(line, None, False, groups)
-    base = CAR_BASE
+    """The worst load at the channelizer's minimum spacing, below the SIC minimum: frames may
+    find both banks held and be DROPPED. Which ones depends on cycle timing, so each frame is
+    delivered whole or not at all, the frames resolved plus the frames dropped must add up to
+    the frames started, and the frames that leave SIC do so within their bound."""
+    case = worst_load(rng, builds, "dropped_frames", 16, 128, 14, 8, 3)
+    program = case.programs["large"]
     at = len(case.samples)
-    p.line(at, "S", "%d,%d" % (base + COUNTER["FRAMES"], base + COUNTER["FRAMES_DROPPED"]), started)
-    p.read(at, OVERRUN_COUNT, 0)
-    case.spacing["large"] = chan_spacing([cfg.rate], "large")
-    case.truth.append("# %d frames started, spacing %d against a minimum of %d" % (
-        started, case.spacing["large"], min_spacing({0: [cfg]}, "large")))
+    cfg = None
+    for carrier, line in sorted(case.lines.items()):
+        cfg = line.frames[-1].cfg
+        groups = {f.number: [0, len(out.packets(carrier, line.results[f.number].items))]
+                  for f in line.frames if f.bank is not None}
+        case.extra_files["expected_%d.txt" % carrier] = expected_text(line, None, False, groups)
+        base = carrier_reg(carrier, 0)
+        program.line(at, "S", "%d,%d" % (base + COUNTER["FRAMES"], base + COUNTER["FRAMES_DROPPED"]),
+                     len(line.frames))
+    program.lines = [line for line in program.lines if line[0] < at or line[1] == "S"]
+    program.read(at, OVERRUN_COUNT, 0)
+    spacing = chan_spacing([cfg.rate] * 4, "large")
+    case.truth = [row for row in case.truth if "frame period" not in row]
+    case.truth += chain_truth(case, cfg, spacing)[-1:]
+    case.truth.append("# spacing %d against a minimum of %d" % (spacing, case.spacing["large"]))
+    case.spacing["large"] = spacing
     return case
 
 
@@ -1547,6 +1731,10 @@ CASES = {
     "time_sharing": time_sharing,
     "w4_transition": w4_transition,
     "dropped_frames": dropped_frames,
+    "worst_load": lambda rng, builds: worst_load(rng, builds, "worst_load", 16, 128, 14, 8, 3),
+    "worst_load_ci": lambda rng, builds: worst_load(rng, builds, "worst_load_ci", 5, 48, 4, 8, 1),
+    "sub_saturation": sub_saturation,
+    "commit_retune_inside": commit_retune_inside,
 }
 for _seed in range(1, 200):
     CASES["soak_%d" % _seed] = (lambda seed: lambda rng, builds: soak(rng, builds, seed))(_seed)

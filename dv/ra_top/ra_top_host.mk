@@ -8,20 +8,22 @@ RA_HOST_GEN := dv/ra_top/host.py dv/ra_top/cases.py include/rdm_ra_regs.h $(RA_M
 
 # CI cases and their builds. The small build has one carrier, so cases of several carriers
 # run on the large build alone.
-RA_HOST_CASES_large := apb_rules counters_irq sic_commit retune commit_inside flush_collect \
-                       flush_sic frame_short header_errors duplicate sink_stall saturation \
-                       isolation_base isolation_touch isolation_stall_base isolation_stall_touch \
+RA_HOST_CASES_large := apb_rules counters_irq sic_commit retune commit_inside commit_retune_inside \
+                       flush_collect flush_sic frame_short header_errors duplicate sink_stall \
+                       saturation sub_saturation isolation_base isolation_touch isolation_stall_base isolation_stall_touch \
                        reset_traffic soak_1
-RA_HOST_CASES_small := apb_rules counters_irq sic_commit retune commit_inside flush_collect \
-                       flush_sic frame_short header_errors duplicate sink_stall saturation \
-                       reset_traffic soak_1
-# Cases on the probe build (large only): flushes timed on the canceller and the decoder.
-RA_PROBE_CASES      := flush_can flush_dec
-# Long cases, outside CI: the worst admitted load, the W4 transition and the soak seeds.
-RA_LONG_CASES       := time_sharing w4_transition dropped_frames
+RA_HOST_CASES_small := apb_rules counters_irq sic_commit retune commit_inside commit_retune_inside \
+                       flush_collect flush_sic frame_short header_errors duplicate sink_stall \
+                       saturation sub_saturation reset_traffic soak_1
+# Cases on the probe build (large only): flushes timed on the canceller and the decoder, and
+# the short worst load, whose frames are timed in SIC.
+RA_PROBE_CASES      := flush_can flush_dec worst_load_ci
+# Long cases, outside CI: the worst admitted load, the W4 transition, the dropped frames and the
+# soak seeds.
+RA_LONG_CASES       := time_sharing worst_load w4_transition dropped_frames
 RA_SOAK_SEEDS       ?= $(shell seq 2 41)
 
-.PHONY: ra-host ra-long
+.PHONY: ra-host ra-long ra-worst-load
 
 define ra_host_case
 $(RA_CASE_DIR)/$(1).stamp: $(RA_HOST_GEN)
@@ -59,8 +61,8 @@ $(RESULTS)/test/ra_top_$(1)_$(2).result: $(RA_TOP_DIR)/$(2)/build.stamp $(RA_CAS
 endef
 $(foreach b,$(RA_BUILDS),$(foreach c,$(RA_HOST_CASES_$(b)),$(eval $(call ra_host_run,$(c),$(b),900))))
 $(foreach c,$(RA_PROBE_CASES),$(eval $(call ra_host_run,$(c),large_probe,900)))
-$(foreach c,time_sharing,$(eval $(call ra_host_run,$(c),large_probe,3600)))
-$(foreach c,w4_transition dropped_frames,$(foreach b,$(RA_BUILDS),$(eval $(call ra_host_run,$(c),$(b),3600))))
+$(foreach c,time_sharing worst_load dropped_frames,$(eval $(call ra_host_run,$(c),large_probe,3600)))
+$(eval $(call ra_host_run,w4_transition,large,3600))
 $(foreach s,$(RA_SOAK_SEEDS),$(foreach b,$(RA_BUILDS),$(eval $(call ra_host_run,soak_$(s),$(b),3600))))
 
 # Isolation: carrier 0 delivers the same packets with and without host activity on the others,
@@ -78,8 +80,9 @@ RA_HOST_RESULTS := $(foreach b,$(RA_BUILDS),$(foreach c,$(RA_HOST_CASES_$(b)),$(
                    $(foreach c,$(RA_PROBE_CASES),$(RESULTS)/test/ra_top_$(c)_large_probe.result) \
                    $(RESULTS)/test/ra_top_isolation_same_large.result \
                    $(RESULTS)/test/ra_top_isolation_stall_same_large.result
-RA_LONG_RESULTS := $(RESULTS)/test/ra_top_time_sharing_large_probe.result \
-                   $(foreach c,w4_transition dropped_frames,$(foreach b,$(RA_BUILDS),$(RESULTS)/test/ra_top_$(c)_$(b).result)) \
+RA_WORST_RESULTS := $(RESULTS)/test/ra_top_worst_load_large_probe.result
+RA_LONG_RESULTS := $(foreach c,time_sharing worst_load dropped_frames,$(RESULTS)/test/ra_top_$(c)_large_probe.result) \
+                   $(RESULTS)/test/ra_top_w4_transition_large.result \
                    $(foreach s,$(RA_SOAK_SEEDS),$(foreach b,$(RA_BUILDS),$(RESULTS)/test/ra_top_soak_$(s)_$(b).result))
 TEST_RESULTS += $(RA_HOST_RESULTS)
 
@@ -88,3 +91,6 @@ ra-host: $(RA_HOST_RESULTS)
 
 ra-long: $(RA_LONG_RESULTS)
 	@$(SUMMARY) ra-long $^
+
+ra-worst-load: $(RA_WORST_RESULTS)
+	@$(SUMMARY) ra-worst-load $^
