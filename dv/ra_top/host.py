@@ -1618,16 +1618,24 @@ def soak(rng, builds, seed):
         for j in range(count):
             choice = rng.integers(0, 4) if j else 0
             if cfg is None or choice == 1:
-                shape = SOAK_FORMATS[int(rng.integers(len(SOAK_FORMATS)))]
-                replicas = int(rng.integers(1, 3))
-                fmt = fmt_of(shape_rate(rate), guard=int(rng.integers(2, 5)), replicas=replicas,
-                             **shape)
-                settings = dict(i_max=int(rng.integers(1, 4)), det_thr=int(rng.integers(190, 215)),
-                                seg=int(rng.integers(4, 8)), quota=8)
-                fresh = carrier_cfg(fmt, ISOLATION_FREQS[carrier], rate - 1 if rate else 0,
-                                    **settings)
-                cfg = fresh if cfg is None else replace(fresh, freq=cfg.freq, bank=cfg.bank,
-                                                        rate=cfg.rate, offset=cfg.offset)
+                while True:
+                    shape = SOAK_FORMATS[int(rng.integers(len(SOAK_FORMATS)))]
+                    replicas = int(rng.integers(1, 3))
+                    fmt = fmt_of(shape_rate(rate), guard=int(rng.integers(2, 5)),
+                                 replicas=replicas, **shape)
+                    settings = dict(i_max=int(rng.integers(1, 4)),
+                                    det_thr=int(rng.integers(190, 215)),
+                                    seg=int(rng.integers(4, 8)), quota=8)
+                    fresh = carrier_cfg(fmt, ISOLATION_FREQS[carrier], rate - 1 if rate else 0,
+                                        **settings)
+                    if cfg is None:
+                        break
+                    fresh = replace(fresh, freq=cfg.freq, bank=cfg.bank, rate=cfg.rate,
+                                    offset=cfg.offset)
+                    # a commit to a frame shorter than the active bound is refused (review W4)
+                    if admit.bound(cfg, 4) <= admit.period(fresh):
+                        break
+                cfg = fresh
             elif choice == 2:
                 cfg = replace(cfg, freq=(cfg.freq + int(rng.integers(-4000, 4000)) * 1000) & 0xFFFFFFFF)
             fmt = config.to_format(cfg)
