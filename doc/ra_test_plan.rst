@@ -53,7 +53,9 @@ minimum accepts any frame as dropped and checks only what stays certain.
 
 Host events are placed so that their outcome does not depend on cycle timing.
 A commit that changes a channelizer field is made between frames, where the
-apply and the injection sample are both the next input sample. Other commits
+apply and the injection sample are both the next input sample, except in
+commit_retune_inside, whose commit comes inside a frame and whose injection
+sample is 128 input samples after that frame's last sample. Other commits
 may come inside a frame and apply at its end. The timeline model refuses an
 event within 32 input samples of a frame boundary. A flush that can meet a
 frame in SIC gives that frame one alternative per step it may end after
@@ -161,6 +163,10 @@ retune          both    a commit of frequency and bank; exactly the first frame 
                         it is RETUNE (review W7)
 commit_inside   both    a commit during collection; STATE shows PENDING and the set
                         applies from the next frame
+commit_retune_  both    a commit of frequency and bank during collection; the frame
+inside                  finishes under the old set, the next one is RETUNE, and the one
+                        after it is resolved with the channelizer restarted 128 input
+                        samples after the last sample of the frame in collection
 flush_collect   both    a FLUSH late in a frame's collection; the frame is CUT, the
                         frames before and after are resolved
 flush_sic       both    a FLUSH 40 input samples after a frame's hand-over; the frame
@@ -183,6 +189,11 @@ sink_stall      both    a quota of one page and a sink stalled over two frames; 
                         SINK_DROPS add up and the cancellations are unchanged
 saturation      both    storage shift 0 at -12 dBFS; stored samples saturate and the
                         bursts still decode
+sub_saturation  both    two bursts near full scale in one slot at storage shift 0, one
+                        with a clean twin; the twin's cancellation saturates the
+                        subtraction where the two were in antiphase, the other burst is
+                        decoded from the saturated residual, and SATURATIONS and
+                        IRQ_STATUS.SATURATION count both kinds
 isolation_base  large   four carriers with traffic and no host activity
 isolation_touch large   the same samples, with random commits, retunes, flushes,
                         disables and coefficient writes on carriers 1 to 3; carrier 0
@@ -198,7 +209,19 @@ reset_traffic   both    reset while a frame is collected, an ID read and a marke
                         frames that follow
 soak_1          both    random sets, loads, SIC-only commits, retunes and flushes on every
                         carrier of the build, against the model of each carrier alone
+worst_load_ci   large   four carriers at 9,600 sym/s with N_S = 5, L_S = 48, R·C = 32 and
+                        I_MAX = 4, whose bound is 99.7% of the frame period, at 100 cycles
+                        a sample; peeling chains (see worst_load) keep every pass
+                        decoding; the probe build times every frame in SIC against the
+                        bound
 ==============  ======  ================================================================
+
+The peeling chains of the worst-load cases are built so that every pass has
+work. Burst p of a chain sits in slots s and s − 1, and its lower copy
+collides at equal power and timing with burst p + 1, which can therefore only
+be decoded in the pass after burst p is cancelled. A burst with a wrong CRC
+blocks the lowest slot of the chain. With G = 0 and L_sync + R·C = L_S every
+cancellation also dirties both neighbours of each copy.
 
 Long cases, run by ``make ra-long``:
 
@@ -209,12 +232,19 @@ time_sharing    large   four carriers at 9,600 sym/s with N_S = 2, L_S = 128, R�
                         and I_MAX = 8 (the largest admitted), two bursts 15 dB apart in
                         both slots of every frame; the probe build measures every frame
                         from its hand-over to its report against the bound
+worst_load      large   four carriers at 9,600 sym/s with N_S = 16, L_S = 128, R·C = 112
+                        and I_MAX = 8, three frames back to back at 84 cycles a sample,
+                        each with a chain of eight bursts and one of six, so that every
+                        frame runs all eight passes; no frame dropped and every frame
+                        timed in SIC against its bound on the probe build
+                        (``make ra-worst-load``)
 w4_transition   large   from 7 slots of 128 symbols (bound 598,528 cycles) to 2 slots of
                         48 symbols (period 614,400 cycles) at 100 cycles a sample; no
                         frame dropped (review W4)
-dropped_frames  large   back-to-back frames at the channelizer's minimum spacing, below
-                        the SIC minimum; every frame delivered whole or not at all, and
-                        FRAMES plus FRAMES_DROPPED equal the frames started
+dropped_frames  large   the worst_load traffic at the channelizer's minimum spacing of 20
+                        cycles, below the SIC minimum; every frame delivered whole or not
+                        at all, FRAMES plus FRAMES_DROPPED equal the frames started, and
+                        every frame timed in SIC on the probe build
 soak_2 .. 41    both    the soak on more seeds and more frames
 ==============  ======  ================================================================
 
@@ -222,7 +252,7 @@ Cover intent of the host-driven cases: every apply state seen in STATE, a
 marker waiting in DRAINING and PENDING, each refusal reason, every frame
 status but DROPPED (which the design reaches only when its steps are far
 slower than their budgets), each acceptor outcome, a dropped packet with its
-flag, a storage saturation, a reset with a packet in flight, and a flush in
+flag, a storage and a subtraction saturation, a reset with a packet in flight, and a flush in
 each part of a step.
 
 Open points
@@ -240,14 +270,26 @@ Open points
 * Review W1 asks for SHORT at a mark period one input sample shorter than a
   frame. Stored samples come every 8·D input samples, so such a period cuts
   nothing, and frame_short needs one stored sample more to give SHORT.
-* The time-sharing load does not keep every slot dirty in every pass. With
-  two bursts a slot pair the model resolves the stronger burst and ends after
-  two passes, and no decodable traffic keeps I_MAX passes busy. The case
-  checks each frame's time in SIC against its bound with four carriers
-  sharing the engine, which is the property the bound states.
-* DROPPED could not be forced. The design's steps are far shorter than their
-  budgets, so at the channelizer's minimum spacing the sequencer returns
-  every bank in time, and dropped_frames checks only the frame count.
+* Every slot dirty in every pass is not reached. A pass visits only the slots
+  that a cancellation of the pass before touched, and a burst that is first
+  decodable in a later pass needs a collision slot of its own, so the 16
+  slots hold two peeling chains at most. In ``make ra-worst-load`` every
+  frame runs all eight passes and visits 16, 6, 6, 6, 6, 6, 5 and 3 slots in
+  passes 1 to 8 (54 of the 128 visits that I_MAX·N_S allows), and
+  worst_load_ci visits 5, 3, 3 and 3 of 5 slots in passes 1 to 4.
+* The longest frame of ``make ra-worst-load`` left SIC 538,442 cycles after
+  its hand-over, 4.9% of its bound of 10,944,512 cycles, with all four
+  carriers loaded at once.
+* DROPPED cannot be forced through the ports. The channelizer takes a sample
+  no faster than every 20 cycles with four carriers, so a frame of 16 slots
+  of 128 symbols lasts at least 2,621,440 cycles, about five times the time
+  in SIC measured above. Smaller frames carry proportionally less work, and
+  nothing at the ports holds a frame in SIC (the sink drops whole bursts
+  instead of stalling), so dropped_frames checks only that every frame is
+  delivered whole or counted.
+* A commit that changes a channelizer field inside a frame injects at the
+  wrong sample. commit_retune_inside fails in both builds and is listed in
+  dv/known_issues.txt.
 * The sample spacing of the small build follows the channelizer budget that
   the cases assume (four rate units a carrier), which makes its cases two to
   three times longer than on the large build.

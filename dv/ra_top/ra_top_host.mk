@@ -61,7 +61,8 @@ $(RESULTS)/test/ra_top_$(1)_$(2).result: $(RA_TOP_DIR)/$(2)/build.stamp $(RA_CAS
 endef
 $(foreach b,$(RA_BUILDS),$(foreach c,$(RA_HOST_CASES_$(b)),$(eval $(call ra_host_run,$(c),$(b),900))))
 $(foreach c,$(RA_PROBE_CASES),$(eval $(call ra_host_run,$(c),large_probe,900)))
-$(foreach c,time_sharing worst_load dropped_frames,$(eval $(call ra_host_run,$(c),large_probe,3600)))
+$(foreach c,time_sharing dropped_frames,$(eval $(call ra_host_run,$(c),large_probe,3600)))
+$(eval $(call ra_host_run,worst_load,large_probe,7200))
 $(eval $(call ra_host_run,w4_transition,large,3600))
 $(foreach s,$(RA_SOAK_SEEDS),$(foreach b,$(RA_BUILDS),$(eval $(call ra_host_run,soak_$(s),$(b),3600))))
 
