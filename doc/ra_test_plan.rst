@@ -1,5 +1,5 @@
 Random-access demodulator test plan
-==================================
+===================================
 
 The random-access demodulator is checked against one transaction-level model,
 written from its specification without reference to the RTL. The model is
@@ -163,8 +163,8 @@ retune          both    a commit of frequency and bank; exactly the first frame 
                         it is RETUNE (review W7)
 commit_inside   both    a commit during collection; STATE shows PENDING and the set
                         applies from the next frame
-commit_retune_  both    a commit of frequency and bank during collection; the frame
-inside                  finishes under the old set, the next one is RETUNE, and the one
+commit_retune   both    a commit of frequency and bank during collection; the frame
+_inside                 finishes under the old set, the next one is RETUNE, and the one
                         after it is resolved with the channelizer restarted 128 input
                         samples after the last sample of the frame in collection
 flush_collect   both    a FLUSH late in a frame's collection; the frame is CUT, the
@@ -195,25 +195,26 @@ sub_saturation  both    two bursts near full scale in one slot at storage shift 
                         decoded from the saturated residual, and SATURATIONS and
                         IRQ_STATUS.SATURATION count both kinds
 isolation_base  large   four carriers with traffic and no host activity
-isolation_touch large   the same samples, with random commits, retunes, flushes,
-                        disables and coefficient writes on carriers 1 to 3; carrier 0
+isolation       large   the same samples, with random commits, retunes, flushes,
+_touch                  disables and coefficient writes on carriers 1 to 3; carrier 0
                         must match the model and deliver exactly the packets of the base
                         run (``ra_top_isolation_same_large``)
-isolation_      large   the same pair with every quota at one page and the sink stalled
-stall_base,             from the first traffic frame to the last sample; carrier 0 keeps
-isolation_              the same packets and loses the same ones in both runs
-stall_touch             (``ra_top_isolation_stall_same_large``)
+isolation       large   the same pair with every quota at one page and the sink stalled
+_stall_base,            from the first traffic frame to the last sample; carrier 0 keeps
+isolation               the same packets and loses the same ones in both runs
+_stall_touch            (``ra_top_isolation_stall_same_large``)
 reset_traffic   both    reset while a frame is collected, an ID read and a marked sample
                         in the first cycle after it; packets before the reset are a
                         prefix of the model's, and the block set up again resolves the
                         frames that follow
-soak_1          both    random sets, loads, SIC-only commits, retunes and flushes on every
-                        carrier of the build, against the model of each carrier alone
-worst_load_ci   large   four carriers at 9,600 sym/s with N_S = 5, L_S = 48, R·C = 32 and
-                        I_MAX = 4, whose bound is 99.7% of the frame period, at 100 cycles
-                        a sample; peeling chains (see worst_load) keep every pass
-                        decoding; the probe build times every frame in SIC against the
-                        bound
+soak_1          both    random sets, loads, SIC-only commits, retunes and flushes on
+                        every carrier of the build, against the model of each carrier
+                        alone
+worst_load_ci   large   four carriers at 9,600 sym/s with N_S = 5, L_S = 48, R·C = 32
+                        and I_MAX = 4, whose bound is 99.7% of the frame period, at 100
+                        cycles a sample; peeling chains (see worst_load) keep every
+                        pass decoding; the probe build times every frame in SIC against
+                        the bound
 ==============  ======  ================================================================
 
 The peeling chains of the worst-load cases are built so that every pass has
@@ -241,10 +242,10 @@ worst_load      large   four carriers at 9,600 sym/s with N_S = 16, L_S = 128, R
 w4_transition   large   from 7 slots of 128 symbols (bound 598,528 cycles) to 2 slots of
                         48 symbols (period 614,400 cycles) at 100 cycles a sample; no
                         frame dropped (review W4)
-dropped_frames  large   the worst_load traffic at the channelizer's minimum spacing of 20
-                        cycles, below the SIC minimum; every frame delivered whole or not
-                        at all, FRAMES plus FRAMES_DROPPED equal the frames started, and
-                        every frame timed in SIC on the probe build
+dropped_frames  large   the worst_load traffic at the channelizer's minimum spacing of
+                        20 cycles, below the SIC minimum; every frame delivered whole or
+                        not at all, FRAMES plus FRAMES_DROPPED equal the frames started,
+                        and every frame timed in SIC on the probe build
 soak_2 .. 41    both    the soak on more seeds and more frames
 ==============  ======  ================================================================
 
@@ -252,8 +253,8 @@ Cover intent of the host-driven cases: every apply state seen in STATE, a
 marker waiting in DRAINING and PENDING, each refusal reason, every frame
 status but DROPPED (which the design reaches only when its steps are far
 slower than their budgets), each acceptor outcome, a dropped packet with its
-flag, a storage and a subtraction saturation, a reset with a packet in flight, and a flush in
-each part of a step.
+flag, a storage and a subtraction saturation, a reset with a packet in
+flight, and a flush in each part of a step.
 
 Open points
 -----------
