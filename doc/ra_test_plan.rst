@@ -291,6 +291,9 @@ Open points
 * A commit that changes a channelizer field inside a frame injects at the
   wrong sample. commit_retune_inside fails in both builds and is listed in
   dv/known_issues.txt.
+* The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
+  results). Seed 9 first drew a frame format whose commit the active bound
+  refuses, and the generator now draws the format again in that case.
 * The sample spacing of the small build follows the channelizer budget that
   the cases assume (four rate units a carrier), which makes its cases two to
   three times longer than on the large build.
