@@ -283,8 +283,9 @@ Open points
   carriers loaded at once.
 * DROPPED cannot be forced through the ports. The channelizer takes a sample
   no faster than every 20 cycles with four carriers, so a frame of 16 slots
-  of 128 symbols lasts at least 2,621,440 cycles, about five times the time
-  in SIC measured above. Smaller frames carry proportionally less work, and
+  of 128 symbols lasts at least 2,621,440 cycles. At that spacing the
+  longest frame of dropped_frames left SIC 535,526 cycles after its hand-over
+  (``make ra-long``), a fifth of the frame. Smaller frames carry less work, and
   nothing at the ports holds a frame in SIC (the sink drops whole bursts
   instead of stalling), so dropped_frames checks only that every frame is
   delivered whole or counted.
