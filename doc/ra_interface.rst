@@ -299,7 +299,11 @@ shadow write and a frame boundary           only PENDING refuses the write; a wr
 shadow write and a commit                   serialized by APB; the commit takes the set
                                             written before it
 apply and an accepted sample                the first sample accepted in the apply cycle or
-                                            later is the injection sample
+                                            later is the injection sample, unless a frame
+                                            was in collection between the commit and the
+                                            apply; then the injection sample is the one
+                                            stamped 128 input samples after that frame's
+                                            last stored sample (specification, Control)
 admission and a change of held pages or     the values of the third cycle of the access phase
 another carrier's state                     are used
 DRAINING ends and a COMMIT                  the state in the first cycle of the access phase
