@@ -64,7 +64,7 @@ run_bench() {
 # RA TOP-LEVEL CASE
 # The build is compiled at -O1, which takes about 70 % of the compile time of -O2 and runs the
 # cases as fast. Coverage stays off.
-RA_QUICK=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 VM_USER_CFLAGS=-O1 VERILATOR_COVERAGE=)
+RA_QUICK=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 VM_USER_CFLAGS=-O1 VERILATOR_COVERAGE= COVERAGE=)
 run_ra_top() {
   local test=$1
   local name=${test#ra_top_}
