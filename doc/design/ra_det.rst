@@ -92,7 +92,7 @@ only when idle and low after reset, one done per visit, results held between
 visits), the cycle budget of every visit, the configuration range that
 admission guarantees, reads only during a visit and at ascending addresses,
 no write on the SIC port, no RAM read and write in one cycle, and positions
-in ascending order.
+in ascending order, streamed only during a visit.
 
 The unit testbench (dv/tb/ra_det) serves the SIC port from a frame held in
 the bench, with random words outside the frame that the port answers with
@@ -102,12 +102,15 @@ was sent. Its cases cover δ = ±G in the first and last slots of a full
 (16 × 128) and a short (2 × 66) frame, two bursts in one slot at G = 4 and at
 G = 8 with L_sync = 32, noise alone, and G = 0 with L_sync = 16. The seeded
 runs take every case in turn with random gaps and one reset in the middle of
-a visit, after which the visit is offered again in the first cycle.
+a visit, after which the visit is offered again in the first cycle. The
+reset sweep (case ``reset_sweep``) resets at every cycle of each visit of
+the small case, waits up to seven cycles and offers the visit again, 500
+visits in all, each checked against the model.
 
 ========================  ==========================================
 result                    figure
 ========================  ==========================================
-runs                      22, both simulators, all passing
+runs                      24, both simulators, all passing
 visits against the model  21 a seeded run, all bit-exact
 largest visit             884 cycles (G 8, L_sync 32, two candidates)
 synthesis, slow corner    16.28 ns met by the layout estimate, 43,100
