@@ -130,23 +130,24 @@ dv/known_issues.txt is reported but does not fail the build.
 
 The release 1.1 sign-off runs were made on the demodulator RTL of this tree,
 before the random-access work: layout, equivalence, `make gate`, `make
-targets` and the long top-level targets. The one demodulator RTL change made
-since, in the channelizer's sweep mask, leaves the synthesized netlist of
-rdm_chan identical (compared at 32 channels), and `make synth` was run on
-this tree. A full `bash .ci/run` of this tree was started but had not
-finished when this README was written, so the CI figures of release 1.0 are
-not repeated here. The rows below give what was run on this tree.
+targets` and the long top-level targets. The random-access work left the
+demodulator's RTL alone but for the channelizer's sweep mask, which leaves
+the synthesized netlist of rdm_chan identical (compared at 32 channels), and
+`make synth` and the long soak were run on this tree. The CI figures come
+from one run of `bash .ci/run` on this tree, on 8 cores, with an empty HOME
+and the machine otherwise idle.
 
 | what | result | measured by |
 |---|---|---|
+| `bash .ci/run`, both blocks | 778 passed, 0 failed, 15 known issues as listed, in 43 minutes (20,000 CPU-seconds) | |
 | lint and formatting, both blocks and both builds | 17 of 17 pass | `make lint` |
 | elaboration check, both blocks and both builds | 8 of 8 pass | `make elab` |
+| unit testbenches, top-level cases of both blocks in both builds, model self-checks, target smoke runs | 549 pass, 4 known failures (the random-access close pair and in-frame retune, each in both builds) | `make test` |
+| line and branch coverage of the demodulator | 99.2% of lines (2,861 of 2,884) and 98.4% of branches (1,195 of 1,215) in each build, 65 of 65 cover points hit | `make coverage` |
 | formal proofs: the demodulator's 22 properties at 4 channels, the random-access block's 11 at 2 carriers and its cover task | 34 of 34 pass, every property unbounded | `make formal` |
-| unit testbenches of ddet, frm, pwr, ra_det and ra_can in Verilator, with the error limit removed | 20 of 20 runs pass | `make test` (those benches) |
+| deliberate test bugs of both blocks | 51 killed, the other 9 waived or proved equivalent (known issues) | `make mutants-ci` |
 | synthesized small build on the top-level case `single` | passes (1,200,916 cycles) | `make gate` |
 | synthesized small build from unknown values, control outputs known after reset | passes | `make gate` |
-| random-access detector and canceller testbenches, both simulators | 26 of 26 runs pass | `make test` (those benches) |
-| random-access top-level cases of `make test`, both builds | 65 of 67 pass; the close pair fails in both builds (known issue) | `make test` |
 | long top-level cases of the demodulator (48 channels, mixed rates, every shape, isolation, the decoder's worst-case queue, review and reconfiguration cases) | 18 of 18 pass | `make top-long`, `make top-review-long`, `make top-reconfig-long`, `make top-queue-long` |
 | random soak, seeds 101 to 123 in both builds (46 long cases, each run as a base and a touch run, 611 million cycles) | 138 of 138 results pass | `make top-stress-long` |
 
@@ -383,15 +384,14 @@ in dv/known_issues.txt. The other open points are these.
   again). It does not happen with the other channels silent or sending
   payload over that prefix, so it comes from the other channels' prefixes.
   How it reaches the Doppler estimate was not traced.
-- CI took 37 minutes on 8 cores for the demodulator alone at the last
-  landing, against an aim of half an hour, and the random-access block adds
-  its top-level cases (about 65 runs of about 60 CPU-seconds each), its two
-  builds, its benches and 30 mutants, of which 19 need a full build of its
-  top level (about 8,000 to 9,000 CPU-seconds in all, estimated from single
-  runs). CI with both blocks is therefore well over half an hour, and its
-  time was not measured in a clean run in this tree. Letting the coverage step
-  merge the counts of the runs of `make test` instead of repeating them
-  would save about 4,200 CPU-seconds (measured on the demodulator's runs).
+- CI misses its half-hour aim. With both blocks it took 43 minutes on 8
+  cores (about 20,000 CPU-seconds) in a clean run of this tree, against 37
+  minutes for the demodulator alone at the last landing. The coverage step
+  now merges the counts of the runs of `make test` instead of repeating
+  them, which saved about 4,200 CPU-seconds on the demodulator's runs, and
+  the random-access block's mutants run on a build at -O1. The rest is the
+  random-access block's top-level cases, of which 81 run in `make test` on
+  instrumented builds, and its 30 mutants.
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
   reading the RTL, not on the checker (see Layout).
@@ -453,10 +453,11 @@ a frame, so a burst decoded in a clean slot also removes its replica from a
 slot where it collided. It reuses the demodulator's channelizer, decoder,
 output pool and RAM wrappers unchanged.
 
-It is under development. Its units run end to end at its top level in both
-builds and match the bit-exact model there, but its targets are not yet
-measured on the design, its coverage is not measured, it is only partly laid
-out, and it is not released. The open points are listed below.
+It is not released yet. Its units run end to end at its top level in both
+builds and match the bit-exact model there, its targets are measured on the
+design (three are missed), its coverage is above 90% of lines and branches
+in both builds, and seven of its eleven units are laid out. The open points
+are listed below.
 
 ```
  s_axis ─► CHAN ─► FCOL ─► FBUF (2 banks per carrier)
@@ -530,19 +531,33 @@ The block runs in the same make targets as the demodulator.
   each rate, capture and cancellation of a burst 15 dB below another, a
   replica freed by its twin's cancellation, noise alone, bursts at the frame
   edges, R = 16 and the largest R·C, a long frame offset, all carriers,
-  commits, retunes, flushes (also timed into the canceller and the
-  decoder), isolation with and without a stalled sink, short frames, header
-  errors, duplicates, sink drops, saturation, resets in traffic, counters,
-  the interrupt, every APB refusal and a random soak seed per build.
+  commits (also a retune committed inside a frame), retunes, flushes (also
+  timed into the canceller and the decoder, in trains across a step, and
+  taking over a pending commit), isolation with and without a stalled sink,
+  short frames, header errors, duplicates, sink drops, storage and
+  subtraction saturation, frames capped at I_MAX, both candidates of a visit
+  decoded, a short worst-load case, resets in traffic, counters, the
+  interrupt, every APB refusal, a random soak seed per build, and a smoke
+  run of the target measurements with a read-back of the frame banks.
+- `make coverage` measures lines and branches of the random-access RTL in
+  its own sections (`ra_large`, `ra_small`) from those runs, with cover
+  modules bound from dv/coverage (doc/ra_test_plan.rst, Coverage).
 - `make formal` proves bank ownership, SIC progress within the bound and
   round-robin service on the collector and sequencer at two carriers
   (formal/README.rst).
 - `make mutants-ci` runs the block's 30 deliberate test bugs
-  (dv/mutants/mutants.tsv, rows m37 to m67).
+  (dv/mutants/mutants.tsv, rows m37 to m68; m54 and m56 left the table
+  because their lines are gone).
 - `make ra-long` runs the long cases outside CI: the worst admitted load of
-  four carriers, the W4 transition, a case at a spacing meant to force
-  dropped frames, and soak seeds 2 to 41.
-- `make synth-ra` synthesizes and times the large build at 61.44 MHz.
+  four carriers, the W4 transition, back-to-back frames at the channelizer's
+  minimum spacing, and soak seeds 2 to 41. `make ra-worst-load` runs the
+  worst admitted load alone.
+- `make ra-targets` measures the plan's targets on the design
+  (`make ra-target-lone`, `-residual`, `-two-burst`, `-throughput` and
+  `-noise`), each against the floating-point receiver on the same stored
+  frames (doc/test_conditions.rst, Figures on the design).
+- `make synth-ra` synthesizes and times the large build at 61.44 MHz, and
+  `make gate-ra` runs the synthesized small build.
 
 ### Measured results
 
@@ -561,17 +576,54 @@ sync word, R = 8, C = 10).
 | false candidates on noise alone | ≤ 1e-2 a slot | 2.8e-4, met | run M9 |
 | false deliveries on noise alone | ≤ 1e-5 a slot | none in 32,000 slots, which cannot show the target | run M9 |
 
-On the design, the block's 67 top-level results of `make test` were run on
-this tree: 65 pass bit-exactly against the model and the sent bits, and the
-close pair fails in both builds (below). The detector and canceller testbenches match the model sample for
-sample in both simulators. The targets have no make target on the design
-yet.
+On the design, through the top-level harness on the large build's four
+carriers, with the floating-point receiver on the same stored frames
+(doc/test_conditions.rst, Figures on the design). In every case the design's
+packets, counters and frame banks equal the bit-exact model's. These runs
+were made on the RTL before its timing pipelining, which changes no output,
+and before the canceller's rule for a short last gain segment, which gives
+the same segments at the R·C = 80 of these runs. They were not repeated on
+this tree.
+
+| target | requirement | result on the design | measured by |
+|---|---|---|---|
+| fixed against floating point, lone bursts, AWGN | within 0.3 dB at PER 1e-2 | +0.51 dB (8.43 against 7.93 dB Eb/N0), missed as measured, 512 bursts a point | `make ra-target-lone` |
+| the same under fading | within 0.3 dB | +0.10 dB (13.00 against 12.90 dB), met, 512 bursts a point | `make ra-target-lone` |
+| cancellation residual, AWGN, Es/N0 = 30 dB | ≤ −30 dB | −35.9 dB mean, −32.0 dB at the 99th percentile, met, 320 bursts | `make ra-target-residual` |
+| cancellation residual, fading, Es/N0 = 20 dB, s = 3 | ≤ −15 dB | −11.6 dB mean, missed, 320 bursts | `make ra-target-residual` |
+| two bursts in one slot, 15 dB apart | both in ≥ 99% of slots | 1,023 of 1,024 slots (99.9%), met | `make ra-target-two-burst RA_TARGET_SCALE=0.5` |
+| two-replica throughput against perfect cancellation, AWGN, loads 0.3, 0.5, 0.7 | ≥ 90% | 100.0%, 100.0%, 100.0%, met, 32 frames a load | `make ra-target-throughput` |
+| the same under fading | ≥ 90% | 100.0% and 93.1% met, 85.5% missed, 32 frames a load | `make ra-target-throughput` |
+| false candidates on noise alone | ≤ 1e-2 a slot | none in 1,536 slots, met | `make ra-target-noise RA_TARGET_SCALE=0.25` |
+| false deliveries on noise alone | ≤ 1e-5 a slot | none in 76,800 slots of the bit-exact model (the design would take too long), which cannot show the target | `make ra-target-noise RA_TARGET_SCALE=0.25` |
+| worst admitted load, four carriers at 9,600 sym/s, largest I_MAX | no frame dropped | none dropped; the longest frame took 538,442 cycles in SIC against a bound of 10,944,512 | `make ra-worst-load` |
+
+In `make test` on this tree, 77 of the block's 81 top-level results pass
+bit-exactly against the model and the sent bits, and the close pair and the
+in-frame retune fail in both builds (below). Its 28 bench runs and the
+targets' smoke run pass. On the RTL before the pipelining and the segment
+rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
+pass), the W4 transition and back-to-back frames at the channelizer's
+minimum spacing, which dropped no frame.
+
+`make coverage` gives, for the random-access RTL, 2,675 of 2,724 lines
+(98.2%) and 1,104 of 1,166 branches (94.7%) in the large build, and 2,667 of
+2,724 lines (97.9%) and 1,092 of 1,166 branches (93.7%) in the small one.
+Every one of the block's 46 cover points is hit in at least one build (45 in
+the large, 43 in the small). The points missed in one build need a second
+carrier, or a carrier number above the small build's one.
 
 `make formal` proves all 11 properties of the random-access job unbounded
-and reaches its six cover points. `make synth-ra` on this tree gives 340,990
+and reaches its six cover points. `make synth-ra` on this tree gives 330,939
 cells and 23.9 mm² (18.7 mm² of SRAM macros, 64 of them two-port 1024×32
-macros for the frame banks) and a worst setup slack of −5.18 ns at the slow
-corner, so the clock is missed (see below).
+macros for the frame banks) and a worst setup slack of +0.61 ns at the slow
+corner, in the burst demodulator's energy sum.
+
+Of the block's 30 deliberate test bugs, 26 are killed, m68 among them,
+which was drawn when the detector's pipelining rewrote m56's line. m43 and
+m48 are waived, m47 is proved equivalent with eqy, and m55 is proved
+equivalent from reset with SymbiYosys (dv/known_issues.txt gives each
+reason).
 
 `make gate-ra` passes on this tree. The synthesized small build (293,172
 cells, macros included) delivers the burst of `lone_9600` equal to the model
@@ -581,41 +633,46 @@ that meet the clock in synthesis are laid out (see Layout).
 
 ### Known issues of the random-access demodulator
 
-- The cancellation residual under fading misses −15 dB (−11.7 dB in floating
-  point, run M2). The payload part alone is −20.4 dB. The loss is
-  over the sync word, where the plan carries the first payload segment's gain
-  back. Linear extrapolation of the track was worse (−3.1 dB). Estimating
-  the sync word's own gain gives −19.1 dB but loses the close two-burst case
-  on AWGN (81%), which the design review's W3 fixed by keeping the sync word
-  out of the estimate, so it is not adopted.
+- The cancellation residual under fading misses −15 dB: −11.6 dB on the
+  design (`make ra-target-residual`) and −11.7 dB in floating point (run
+  M2). The payload part alone is −20.4 dB. The loss is over the sync word,
+  where the plan carries the first payload segment's gain back. Linear
+  extrapolation of the track was worse (−3.1 dB). Estimating the sync word's
+  own gain gives −19.1 dB but loses the close two-burst case on AWGN (81%),
+  which the design review's W3 fixed by keeping the sync word out of the
+  estimate, so it is not adopted.
 - Two-replica throughput under fading misses 90% of perfect cancellation at
-  loads 0.5 and 0.7 (87.7% and 82.0%). With the twin's gain taken from the
-  true channel the ratio is 99.6% at 0.7, so the loss is in the twin's gain
-  track, estimated in a slot where a burst of similar power remains. Sync
-  word segments, a longer twin segment and I_MAX = 8 did not reach 90%.
-- `ra_top_close_pair` fails in both builds (known issue in
-  dv/known_issues.txt). The bit-exact model delivers both bursts within 0.25
-  symbol and 0.03·Rs in 18 of 20 draws, and not on seed 1, against the
-  floating-point receiver's 320 of 320. The losses come with the stronger
-  burst's refined timing one 1/64-symbol step toward the weaker one. A longer
-  lag for the second offset estimate fixed the offset error and is built.
-- `make synth-ra` misses 61.44 MHz by 5.18 ns after two rounds of RTL
-  pipelining (the first run on the untouched RTL gave −4.59 ns, the rounds
-  −5.36 and −5.24 ns). The worst paths are the canceller's timing divider and
-  error accumulator, and the frame store's bank select, which drives 64
-  macro pins unbuffered in synthesis.
-- Four deliberate test bugs are not killed: m43 and m48 are waived, m40 and
-  m55 survive (dv/known_issues.txt gives each reason). m47 and m56 are
-  proved equivalent.
-- Weak spots of the tests: no case reaches a DROPPED frame, because the
-  design's steps are far below their budgets (`dropped_frames` in
-  `make ra-long` checks only that every frame is delivered or counted);
-  subtraction saturation is never reached; a commit that changes the
-  channelizer's fields inside a frame is only made between frames, because
-  the specification gives its injection sample only in cycles; every slot
-  dirty on every pass is not reachable with traffic the model can decode;
-  the soak seeds 2 to 41 of `make ra-long` were not run.
-- Not done yet: the targets measured on the design through the top-level
-  harness, coverage of the new RTL, layout of ra_fcol and ra_ctrl (which
-  miss the clock in unit synthesis) and of ra_det and ra_can (by sub-unit),
-  and the release.
+  load 0.7 on the design (85.5%, `make ra-target-throughput`), and at loads
+  0.5 and 0.7 in floating point (87.7% and 82.0%, run M7). Load 0.5 on the
+  design (93.1%) is within the spread of 32 frames. With the twin's gain
+  taken from the true channel the floating-point ratio is 99.6% at 0.7, so
+  the loss is in the twin's gain track, estimated in a slot where a burst of
+  similar power remains. Sync word segments, a longer twin segment and
+  I_MAX = 8 did not reach 90%.
+- The lone-burst gap on AWGN, +0.51 dB against 0.3 dB, comes from a flat part
+  of the PER curve between 8.0 and 8.5 dB, where the design and the
+  floating-point receiver differ by one or two bursts in 512. The run cannot
+  show the target either way, and a larger one was not made.
+- `ra_top_close_pair` fails in both builds. At the case's R·C = 40 the
+  bit-exact model delivers both bursts within 0.25 symbol and 0.03·Rs in 377
+  of 400 draws and the floating-point receiver in 378 on the same stored
+  frames, against 99%, and seed 1 loses the weaker burst. The losses come with
+  the stronger burst's refined offset error, set by the weaker burst within
+  40 payload symbols. The canceller's last gain segment now takes a short
+  remainder (from 363 of 400). Run M5 meets the target at R·C = 80.
+- `ra_top_commit_retune_inside` fails in both builds. The specification
+  places the injection sample of a channelizer change committed while a
+  frame is collected 128 input samples after that frame's last stored
+  sample, and the design injects at the first sample after the frame ends.
+- Four units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
+  synthesis from a unit input (−1.11 and −1.03 ns), and ra_det and ra_can are
+  over 40,000 cells with no size parameter (see Layout).
+- Weak spots of the tests: no case reaches a DROPPED frame, because at the
+  channelizer's minimum spacing a 16-slot frame of 128 symbols lasts
+  2,621,440 cycles and the longest frame measured 535,526 cycles in SIC
+  (`make ra-long`); every slot dirty on every pass cannot be reached with
+  decodable traffic, and the worst load keeps 6 of 16 slots dirty in passes 2
+  to 6 while running all eight passes (`make ra-worst-load`). The sequencer's
+  waiting frame and the collector's DROPPED path are reached only by the
+  formal cover task.
+- Not done yet: the layout of the four units above and the release.
