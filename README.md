@@ -625,8 +625,8 @@ m48 are waived, m47 is proved equivalent with eqy, and m55 is proved
 equivalent from reset with SymbiYosys (dv/known_issues.txt gives each
 reason).
 
-`make gate-ra` passes on this tree. The synthesized small build (293,172
-cells, macros included) delivers the burst of `lone_9600` equal to the model
+`make gate-ra` passes on this tree. The synthesized small build (296,760
+cells, macros included, +0.90 ns of setup slack) delivers the burst of `lone_9600` equal to the model
 in 894,508 cycles, and started from unknown values it has every control
 output known after reset and reads back its ID and BUILD registers. The units
 that meet the clock in synthesis are laid out (see Layout).
