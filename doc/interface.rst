@@ -104,6 +104,11 @@ offset   name              access  reset         fields
 =======  ================  ======  ============  ==========================================
 
 RC registers are read-only counters that a write of any value clears.
+RATE_USED and PAGES_USED are the sums of a scan that visits one channel a
+cycle, and the admission of every COMMAND restarts the scan. They show a
+change of a channel's charge within 2·NUM_CH cycles, counted from the later of
+the change and the completion of the last COMMAND. While admissions follow
+each other less than 2·NUM_CH + 2 cycles apart, they keep their value.
 Bits 31:5 of IRQ_STATUS and IRQ_ENABLE are ignored on writes and read as
 zero. A read of COMMAND returns zero and completes without error.
 

@@ -82,8 +82,10 @@ A transfer completes with ``pslverr`` high and changes nothing when:
 
 A read of COMMAND returns zero without error. ``pready`` is held low while an
 access waits for the coefficient port (at most 66 cycles) or the admission
-pipeline (a COMMAND completes in the seventh cycle of its access phase). Every
-other access completes in the second cycle of its access phase.
+pipeline (a COMMAND that admission checks completes in the seventh cycle of
+its access phase). Every other access completes in the second cycle of its
+access phase, a COMMAND refused for its strobes, carrier number, bits or the
+carrier's state among them.
 
 Register map
 ------------
@@ -117,7 +119,7 @@ bit clears it, and a cause that sets in the same cycle wins.
 bit    cause                sets when
 =====  ===================  ==============================================
 0      FRAME_DONE           a frame leaves SIC, any carrier and status
-1      COMMIT_REFUSED       a COMMAND completes with PSLVERR
+1      COMMIT_REFUSED       a COMMAND is refused (see COMMAND)
 2      BURST_DROPPED        the output pool drops a packet
 3      FRAME_DROPPED        the collector drops a frame
 4      INPUT_OVERRUN        a sample is lost to input overrun
@@ -137,6 +139,8 @@ the carrier number is not below ``NUM_CAR``, when both or neither bit is set,
 when it is a COMMIT and the carrier is not IDLE in the first cycle of the
 access phase, or when admission refuses the set (the specification, Control,
 Admission). A refused command changes nothing but IRQ_STATUS.COMMIT_REFUSED.
+A write to COMMAND with ``pstrb`` other than 4'b1111 is refused as a transfer
+and changes nothing, COMMIT_REFUSED included.
 
 Coefficient RAM
 ~~~~~~~~~~~~~~~

@@ -615,8 +615,16 @@ to sample b − 2 + u. For each rail separately::
    acc_u = Σ_{t=0..32} MF_TAP[t]·x_(b−18+u+t)      (exact)
    y_u   = (acc_u + 2^12) >> 13                    (round half up)
 
-MF_TAP is the table of rdm_ra_tables_pkg. The sum of the taps' magnitudes is
-73,265, so \|y\| ≤ 18,316 and y fits 16 signed bits without saturation.
+The detector, the burst demodulator and the canceller share two tables of
+16-bit signed values, the pulse PULSE at 1/64 symbol and the matched filter
+MF_TAP at 4 samples a symbol. With g the 100% root-raised-cosine pulse of unit
+energy, in symbols::
+
+   PULSE[i]  = round(2^15·g((i − 256)/64) / sqrt(Σ_{n=−16..16} g(n/4)²))   i = 0 .. 512
+   MF_TAP[t] = PULSE[16·t]                                                t = 0 .. 32
+
+The sum of the taps' magnitudes is 73,265, so \|y\| ≤ 18,316 and y fits 16
+signed bits without saturation.
 
 For u ≥ 4 the differential product is d_u = y_u·conj(y_(u−4)) with both
 parts shifted::
@@ -864,8 +872,8 @@ Matched filter
 ~~~~~~~~~~~~~~
 
 ``y_n = R(Σ_t MF_TAP[t]·r_(n−16+t), 15)`` for t = 0 .. 32, on each rail, with
-``MF_TAP`` of the pulse tables. The sum is exact (below 2^31) and ``|y_n|``
-stays below 42,673, so y is 17 bits signed. The filter produces ``y_n`` for
+``MF_TAP`` of the pulse tables (see Detector). The sum is exact (below
+2^31) and ``|y_n|`` stays below 42,673, so y is 17 bits signed. The filter produces ``y_n`` for
 ``n = n0 + 16 .. n0 + 4·K + 15``, that is from ``i_k0 − 1`` to
 ``i_(k0+K−1) + 2``.
 
@@ -1385,7 +1393,7 @@ For each n from ``n_lo`` to ``n_hi`` in ascending order:
 
 1. Pulse sum ``v = Σ_k c_k·PULSE[16·n − tau − 64·k + 256]`` over the k in
    0 .. K − 1 for which the index lies in 0 .. 512 (at most 9 symbols), with
-   ``PULSE`` of the pulse tables, exact on each rail.
+   ``PULSE`` of the pulse tables (see Detector), exact on each rail.
 2. ``(x0, y0) = (R(Re v, 15), R(Im v, 15))``.
 3. Rotation phase ``phi = (f·(16·n − rho)) mod 2^22`` in 2^-22 turn, with
    ``rho = tau + 64·L``, the position at which the front end's de-rotation
@@ -1628,12 +1636,15 @@ Bursts already handed to the output stay there.
 Admission
 ~~~~~~~~~
 
-A COMMAND completes in the seventh cycle of its access phase. It is refused,
-and changes nothing but IRQ_STATUS.COMMIT_REFUSED, when
+A COMMAND is refused, and changes nothing but IRQ_STATUS.COMMIT_REFUSED, when
 the carrier number is not below NUM_CAR, when both or neither of COMMIT and
 FLUSH are set, or when it is a COMMIT and the carrier is not IDLE in the first
-cycle of the access phase. Otherwise the shadow set S is checked. A disabled S
-is always admitted, with bound 0 and quota 0. An enabled S is refused when any
+cycle of the access phase. Such a COMMAND completes in the second cycle of its
+access phase, and so does a write to COMMAND with ``pstrb`` other than
+4'b1111, which is refused as a transfer and changes nothing, COMMIT_REFUSED
+included. Otherwise the shadow set S is checked, and the COMMAND completes in
+the seventh cycle of its access phase. A disabled S is always admitted, with
+bound 0 and quota 0. An enabled S is refused when any
 of these holds:
 
 * S.RATE is 3, or S.BANK is not below RA_BANKS (4 large, 2 small);
@@ -1733,7 +1744,7 @@ registered from the next values of both registers, so it is high exactly while
 cause                event
 ===================  =======================================================
 FRAME_DONE           a frame left SIC, any carrier and status
-COMMIT_REFUSED       a COMMAND completed with PSLVERR
+COMMIT_REFUSED       a COMMAND was refused (see Admission)
 BURST_DROPPED        the output unit dropped a packet
 FRAME_DROPPED        the collector dropped a frame
 INPUT_OVERRUN        a sample was lost to input overrun

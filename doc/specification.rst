@@ -80,7 +80,10 @@ A channel restarts when its APPLY marker issues at its injection sample
 ``n_i``. Its new configuration takes effect from sample ``n_i + 1``, which is
 the channel's restart stamp (32 bits, readable per channel). Every per-channel
 index below (input sample index k, CIC output index j, 4-sps sample index n,
-symbol index j) counts from zero at the restart.
+symbol index j) counts from zero at the restart. A restart clears every
+context of the channel, also when the channel stays enabled, except the NCO
+phase P, which an apply that keeps the channel enabled keeps (see NCO and
+mixer), and the deinterleaver half.
 
 Transmit format
 ---------------
@@ -420,9 +423,10 @@ For symbol j with points x− and x+, ``present``, level exponent e and mode:
    against 16 symbols at the BER target, and the clears below keep it from
    holding a previous burst's offset. Z is set to zero when the symbol is in
    acquisition mode and the previous symbol was in tracking mode (the burst
-   state fell), whatever the symbol's ``present``. In acquisition mode Z also
-   clears before the update when ``present`` rises (high on this symbol, low
-   on the channel's previous symbol). After a restart the previous symbol's
+   state fell), whatever the symbol's ``present``, before this symbol's
+   update. In acquisition mode Z also clears before the update when
+   ``present`` rises (high on this symbol, low on the channel's previous
+   symbol). After a restart the previous symbol's
    ``present`` is low and its mode is acquisition.
 3. Angle phi = arg Z by a CORDIC in vectoring mode, as 16 bits of a turn.
    With Z = 0, phi = 0. Otherwise let m = max(\|Re Z\|, \|Im Z\|), let
@@ -500,7 +504,8 @@ Each symbol k of a channel goes through these steps in order.
 1. Park arming: when control has a commit waiting for the channel and the
    symbol's stamp is at least the commit stamp n_c (16-bit modular compare,
    (stamp − n_c) mod 2^16 < 2^15), the channel is armed. Later symbols need
-   no compare.
+   no compare. A commit keeps arming the channel until its marker reaches the
+   framer, also after a flush has replaced it.
 2. SEARCH (only for a symbol that starts in SEARCH, so the symbol that
    closes a burst cannot park): an armed channel in SEARCH parks at the first symbol whose
    ``present`` is low, and reports that symbol's stamp n_p to control. A
@@ -657,6 +662,10 @@ S_min = 64 (48 channels at 2,400 sym/s), and about 1,000 cycles in the small
 build, about 20 samples at S_min = 50. Both are inside the 128 of D_APPLY, so
 D_APPLY and S_min are unchanged by the longer filters.
 
+Latencies are stated in samples, but every accepted sample is processed
+through the chain without waiting for later samples, also when the stream
+stops. Only an injection waits for its sample.
+
 A park report reaches control within D_APPLY samples of n_p. At any
 spacing of at least S_min, a marker retires within R_APPLY = 1,024 samples
 of its injection sample n_i. The bound follows from the unit design notes:
@@ -753,7 +762,11 @@ page holds the status word, which is written at CLOSE.
   list, its later items are ignored, the drop is counted, and the channel's
   next queued status word carries the dropped flag. The flag survives applies.
 * Queued bursts leave in close order, each whole and never interleaved with
-  another. Pages return to the free list as they drain.
+  another. Pages return to the free list as they drain. The cycle in which a
+  CLOSE reaches the output unit is not seen at the ports, so bursts of
+  different channels whose closing symbols lie more than D_APPLY samples apart
+  leave in the order of those symbols, and closer ones may leave in either
+  order.
 * An output queue of 8 words sits in front of the sink, counting the words
   of the pool read in flight. The drain reads words into it while it has
   room, and a page returns to the free list, and leaves the channel's held
@@ -764,8 +777,8 @@ page holds the status word, which is written at CLOSE.
 * An APPLY marker is retired and reported to control. It clears the channel's
   packing state and keeps its dropped flag.
 
-The sink is live when it accepts on average at least one word every 4 cycles
-over any window of 32,768 cycles. With a live sink and an admitted
+The sink is live when ``m_axis_tready`` is high in at least 8,192 cycles of
+any window of 32,768 cycles. With a live sink and an admitted
 configuration no burst is ever dropped. The only coupling between channels that
 remains is the drain order after a stall, which is close order.
 

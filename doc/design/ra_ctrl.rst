@@ -41,7 +41,8 @@ access               completes in
 ===================  ====================================================
 register or shadow   the second cycle of the access phase
 coefficient          the cycle after ``coef.ack`` (at most 66 cycles)
-COMMAND              the seventh cycle
+COMMAND              the seventh cycle, or the second if refused for its
+                     strobes, carrier number, bits or the carrier's state
 ===================  ====================================================
 
 Admission pipeline

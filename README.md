@@ -230,7 +230,9 @@ Layout.
 
 The large build is over the 40,000-cell limit for a single layout, so
 `make pnr` lays it out unit by unit, on IHP SG13G2 at 61.44 MHz with the slow
-(1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners. Every unit uses the same
+(1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners of the standard cells. The
+SRAM macros have one fast view in the kit, 1.32 V and −55 °C, and the fast
+corner times them with it. Every unit uses the same
 flow settings (syn/config.mk) and the same constraints (syn/rdm_top.sdc). Each
 unit is synthesized alone behind a wrapper in syn/wrap/ that brings its
 interfaces out as flat ports, then placed and routed by OpenROAD-flow-scripts
@@ -245,7 +247,12 @@ from that netlist.
   (syn/reset_timing.tcl), so the reset is timed like any input at sign-off.
 - The SRAM macros bring VDD!, VDDARRAY! and VSS! up as Metal4 bars. Metal5
   stripes across each macro join the bars and meet the core grid's TopMetal1
-  stripes (syn/pdn.tcl). Hold is repaired to a margin of 0.2 ns.
+  stripes (syn/pdn.tcl).
+- The flow repairs hold with a margin setting of 0.2 ns, which the repair
+  does not always reach. Every layout has positive hold slack at both
+  corners, and the smallest at the fast corner are +0.108 ns in the
+  demodulator's units and +0.122 ns in the random-access units (tables
+  below).
 - The units run at the large build's 48 channels, with two exceptions.
   rdm_ctrl has 70,000 cells at 48 channels and is laid out at the small
   build. rdm_chan is laid out at 32 channels. With the FIR of 32·D taps it
