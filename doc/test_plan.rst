@@ -44,6 +44,12 @@ Features and tests
      - ``dec``
      - decoder items against the model for every R and C limit, with a
        stalling sink on seed 2
+   * - unreset path metrics at power-up
+     - ``dec`` case ``powerup_metric``
+     - two path metrics start within 1,024 of the negative and positive
+       20-bit limits with the metric pipeline idle and must hold those values
+       until reset ends. The bursts that follow are checked against the
+       reference decoder with every checker assertion on
    * - output pool, quotas, drops, status word, AXI4-Stream
      - ``ctrl_out``
      - bursts against the testbench scoreboard, which takes each channel's

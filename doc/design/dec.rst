@@ -224,6 +224,8 @@ generated jobs, seeds 1 to 8, sink stalls     pass
 NUM_CH = 8, seeds 1 and 2, both sinks         pass
 model vectors, seeds 1 to 3, five sets        pass, model and reference agree
 four-state simulator, seeds 1 and 2           pass, seed 2 from a random start
+power-up metrics near the limits, both        pass (``powerup_metric``)
+simulators
 burst of 48 × 256 steps, ready sink           25,666 cycles (budget 28,800)
 ============================================  ===================================
 

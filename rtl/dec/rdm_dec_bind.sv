@@ -36,5 +36,6 @@ bind rdm_dec rdm_dec_chk u_chk (
     .surv_wr_addr(surv_wr_addr),
     .surv_rd_en  (surv_rd_en),
     .surv_rd_addr(surv_rd_addr),
-    .path_metric (u_acs.path_metric)
+    .path_metric (u_acs.path_metric),
+    .metric_start(u_acs.product_valid && u_acs.product_step.first)
 );

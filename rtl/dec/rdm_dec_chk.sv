@@ -49,7 +49,8 @@ module rdm_dec_chk
     input logic        [SURV_ADDR_W-1:0] surv_wr_addr,
     input logic                          surv_rd_en,
     input logic        [SURV_ADDR_W-1:0] surv_rd_addr,
-    input logic signed [       PM_W-1:0] path_metric [NUM_STATES]
+    input logic signed [       PM_W-1:0] path_metric [NUM_STATES],
+    input logic                          metric_start               // start metrics load
 );
 
   localparam int unsigned BANK_BIT = SURV_ADDR_W - 1;
@@ -133,12 +134,23 @@ module rdm_dec_chk
   else $error("rdm_dec: ACS and traceback on one bank");
 
   // PATH METRICS
+  // The metrics have no reset and hold their power-up values until the first block loads its
+  // start metrics, so they are judged only from that load on.
+  logic metrics_loaded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      metrics_loaded <= 1'b0;
+    end else if (metric_start) begin
+      metrics_loaded <= 1'b1;
+    end
+  end
+
   // The metrics never wrap: 256 steps of at most 356 keep them inside 20 bits.
   for (genvar state = 0; state < NUM_STATES; state++) begin : g_metric
     a_metric_range :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-        path_metric[state]
-    ) |-> path_metric[state] > -(PM_W'(1) <<< (PM_W - 1)) + PM_W'(1024) &&
+    assert property (@(posedge clk) disable iff (!rst_n)
+      metrics_loaded |-> path_metric[state] > -(PM_W'(1) <<< (PM_W - 1)) + PM_W'(1024) &&
         path_metric[state] < (PM_W'(1) <<< (PM_W - 1)) - PM_W'(1024))
     else $error("rdm_dec: path metric %0d near the 20-bit limit", path_metric[state]);
   end

@@ -766,17 +766,72 @@ module tb_dec;
     end
   endtask
 
+  // POWER-UP STATE
+  // The path metrics have no reset and are loaded at the first step of every block. These
+  // power-up values sit within 1,024 of the 20-bit limits, with the metric pipeline idle so
+  // that they stay until the first block.
+  localparam int unsigned LOW_STATE = 15;
+  localparam int unsigned HIGH_STATE = 7;
+  localparam logic signed [PM_W-1:0] LOW_METRIC = -PM_W'(523372);
+  localparam logic signed [PM_W-1:0] HIGH_METRIC = PM_W'(524000);
+
+  // Each force is released at once, so that the flop keeps the value until its next load.
+  task automatic set_powerup_metrics();
+    force u_dut.u_acs.product_valid = 1'b0;
+    force u_dut.u_acs.metric_valid = 1'b0;
+    force u_dut.u_acs.path_metric[LOW_STATE] = LOW_METRIC;
+    force u_dut.u_acs.path_metric[HIGH_STATE] = HIGH_METRIC;
+    release u_dut.u_acs.product_valid;
+    release u_dut.u_acs.metric_valid;
+    release u_dut.u_acs.path_metric[LOW_STATE];
+    release u_dut.u_acs.path_metric[HIGH_STATE];
+  endtask
+
+  function automatic void check_powerup_metrics();
+    if (u_dut.u_acs.path_metric[LOW_STATE] != LOW_METRIC
+        || u_dut.u_acs.path_metric[HIGH_STATE] != HIGH_METRIC) begin
+      fail($sformatf(
+           "power-up metrics %0d and %0d not held until reset ends",
+           u_dut.u_acs.path_metric[LOW_STATE],
+           u_dut.u_acs.path_metric[HIGH_STATE]
+           ));
+    end
+  endfunction
+
+  // Power-up metrics near the limits, then bursts of every content.
+  task automatic case_powerup_metric();
+    for (int ch = 0; ch < 4; ch++) begin
+      burst(ch, 16, 16, CONTENT_CLEAN);
+    end
+    phase_random(60, 1'b1);
+  endtask
+
   initial begin
     int    seed;
     string vector_dir;
+    string case_name;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);
     $display("tb_dec: NUM_CH %0d seed %0d sink %s", NUM_CH, seed, $test$plusargs("DEC_SINK_STALL")
              ? "stalls" : "always ready");
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    if (case_name == "powerup_metric") set_powerup_metrics();
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     first_after_reset = 1'b1;
+
+    if (case_name != "") begin
+      @(posedge clk);
+      case (case_name)
+        "powerup_metric": begin
+          check_powerup_metrics();
+          case_powerup_metric();
+        end
+        default: fail($sformatf("no case named %s", case_name));
+      endcase
+      finish_run();
+    end
 
     if ($value$plusargs("VECTORS=%s", vector_dir)) begin
       use_vectors = 1'b1;
