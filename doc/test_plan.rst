@@ -40,6 +40,13 @@ Features and tests
        the model's jobs on vectors that include bursts ending NO_POSTAMBLE on
        the head of the sync word, which a sync search reaching back over the
        close would answer with a false burst
+   * - unreset framer configuration at power-up
+     - ``frm`` case ``unloaded_set``
+     - the last channel's power-up set holds a sync length of 4, which must
+       still be there when reset ends, and one present symbol reaches that
+       channel before its first marker. The channel reads as idle, and the
+       clean bursts that follow are checked against the reference with every
+       checker assertion on
    * - Viterbi decoder, erasures, quality
      - ``dec``
      - decoder items against the model for every R and C limit, with a

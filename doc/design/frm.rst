@@ -171,7 +171,10 @@ and ready. The phases are:
 * a reset in mid-traffic, with markers waiting at the first cycle after it;
 * with ``+vectors=FILE``, a case written by the bit-exact model's framer
   (dv/tb/frm/frm_vectors.py, stored in dv/tests/cases/frm_model), whose jobs and
-  block contents are compared with the model's.
+  block contents are compared with the model's;
+* on its own (``+case=unloaded_set``), a present symbol on the last channel
+  ahead of its first marker, whose power-up set has a 4-symbol sync word,
+  then the clean bursts.
 
 Results
 ~~~~~~~
@@ -183,6 +186,7 @@ Verilator, random initial state, 8 channels         1, 2, 3     pass, about 105,
 simulator, random start state, 8 channels           1 to 12     pass, 91,000 to 114,000 checks
 simulator, random start state, 48 channels          21, 22      pass, about 505,000 checks
 model vectors (24 bursts, 65 jobs)                  every run   all jobs and blocks match
+``unloaded_set``, both simulators                   1           pass, 24,902 checks
 ==================================================  ==========  ==========================
 
 Twenty one-line faults were put by hand into a copy of the RTL, and seed 1

@@ -35,6 +35,7 @@ bind rdm_frm rdm_frm_chk #(
     .plan_ready (plan_ready),
     .plan_corr  (sync_try || post_try),
     .plan_len   (plan_len),
+    .plan_live  (s2_item.live),
     .epoch      (epoch),
     .consumed   (consumed),
     .shadow_req (shadow.req),

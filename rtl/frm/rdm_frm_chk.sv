@@ -44,6 +44,7 @@ module rdm_frm_chk
     input logic                          plan_valid,
     input logic                          plan_ready,
     input logic                          plan_corr,
+    input logic                          plan_live,            // the channel's set was loaded
     input logic        [      LEN_W-1:0] plan_len,
     input logic                          epoch      [NUM_CH],
     input logic        [            7:0] consumed   [NUM_CH],
@@ -105,9 +106,12 @@ module rdm_frm_chk
   else $error("rdm_frm: job offered from an empty queue");
 
   // CORRELATOR
+  // The configuration store is not reset. A channel that no marker has made live reads its
+  // power-up words, so the length is judged on live channels only.
   a_pattern_length :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    plan_valid && plan_ready && plan_corr |-> plan_len >= 6'd8 && plan_len <= 6'(SYNC_MAX))
+    plan_valid && plan_ready && plan_corr && plan_live
+    |-> plan_len >= 6'd8 && plan_len <= 6'(SYNC_MAX))
   else $error("rdm_frm: correlation over %0d symbols", plan_len);
 
   // BURST ORDER

@@ -1027,9 +1027,38 @@ module tb_frm;
     rst_n <= 1'b1;
   endtask
 
+  // POWER-UP SET
+  // The configuration store is not reset. The last channel's power-up set gets a sync word of 4
+  // symbols, below the legal 8, and one present symbol reaches that channel ahead of its first
+  // marker, so a correlation is planned on the power-up set. The channel must read as idle.
+  localparam int UNLOADED_CH = NUM_CH - 1;
+  localparam int UNLOADED_SYNC_LEN = 4;
+
+  task automatic set_unloaded_sync_len();
+    rdm_frm_pkg::cfg_t word;
+    word          = u_dut.u_cfg.g_flop.mem[UNLOADED_CH];
+    word.sync_len = UNLOADED_SYNC_LEN;
+    force u_dut.u_cfg.g_flop.mem[UNLOADED_CH] = word;
+    release u_dut.u_cfg.g_flop.mem[UNLOADED_CH];
+  endtask
+
+  task automatic case_unloaded_set();
+    rdm_frm_pkg::cfg_t word;
+    word = u_dut.u_cfg.g_flop.mem[UNLOADED_CH];
+    checks++;
+    if (word.sync_len != UNLOADED_SYNC_LEN) begin
+      fail($sformatf("power-up sync length %0d not held until reset ends", word.sync_len));
+    end
+    add_noise(UNLOADED_CH, 1, 1'b1);
+    phase_clean();
+    wait_drained("unloaded set");
+    check_causes("unloaded set");
+  endtask
+
   // MAIN
   initial begin
     string       vectors;
+    string       case_name;
     int unsigned seed;
     // the simulator's own seed drives the stimulus unless +seed is given
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
@@ -1042,6 +1071,17 @@ module tb_frm;
     same_percent  = 40;
     idle_percent  = 20;
     $display("tb_frm: NUM_CH %0d, seed %0d", NUM_CH, seed);
+
+    if ($value$plusargs("case=%s", case_name)) begin
+      if (case_name == "unloaded_set") begin
+        set_unloaded_sync_len();
+        reset_all(5);
+        case_unloaded_set();
+      end else begin
+        fail($sformatf("no case named %s", case_name));
+      end
+      finish_run();
+    end
 
     reset_all(5);
     phase_clean();
@@ -1096,11 +1136,15 @@ module tb_frm;
       $display("model vectors: %0d jobs matched", vector_jobs);
     end
 
+    finish_run();
+  end
+
+  task automatic finish_run();
     $display("tb_frm: %0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks < 1000) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
-  end
+  endtask
 
   function automatic void show_state();
     $display("driver: valid %0d channel %0d apply %0d, input ready %0d, decoder busy %0d",
