@@ -225,6 +225,10 @@ resets_first_access    seven resets inside bursts; a COMMIT, tap write, shadow w
                        read, refused COMMAND and accepted COMMIT in the first cycle
                        after reset; accesses cut by reset; a burst queued behind a
                        stalled sink never comes out after reset
+resets_powerup_metric  the first_access case from a power-up state in which two path   corners
+                       metrics lie within 1,024 of the 20-bit limits and the metric
+                       pipeline is idle (dv/top/rdm_top_powerup.sv), so no checker
+                       may judge them before the first block loads them
 =====================  ==============================================================  =======
 
 Review cases

@@ -29,4 +29,21 @@ $(foreach b,$(BUILDS),$(foreach c,$(RESETS_CI),$(eval $(call resets_test_rules,$
 
 TEST_RESULTS += $(foreach b,$(BUILDS),$(foreach c,$(RESETS_CI),$(RESULTS)/test/resets_$(c)_$(b).result))
 
+# The first-access case again, from a power-up state with two path metrics near their limits
+# (dv/top/rdm_top_powerup.sv). It takes the plain build and a log of its own, so that it leaves
+# the counts and log of the case itself alone. $(1) build
+define resets_powerup_rules
+$(RESULTS)/test/resets_powerup_metric_$(1).result: $(TOP_DIR)/$(1)/build.stamp $(RESETS_DIR)/first_access.stamp FORCE
+	@$(CHECK) $$@ test/resets_powerup_metric_$(1) 600 "TEST PASSED" -- sh -c \
+	  'grep -qx ok $(TOP_DIR)/$(1)/build.stamp && grep -qx ok $(RESETS_DIR)/first_access.stamp || exit 1; \
+	   dir=$(RESETS_DIR)/first_access_$(1); log=$$$$dir/log_powerup_metric.txt; rm -f $$$$log; \
+	   $(TOP_DIR)/$(1)/obj/Vrdm_top +case=$$$$dir +spacing=$$$$(cat $$$$dir/spacing_$(1).txt) \
+	     +ready=50 +seed=$(TOP_SEED) +log=$$$$log $$$$(cat $$$$dir/options.txt) +powerup_metric \
+	     +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED); harness=$$$$?; \
+	   python3 dv/top/counters.py --check $$$$dir --log $$$$log && test $$$$harness -eq 0'
+endef
+$(foreach b,$(BUILDS),$(eval $(call resets_powerup_rules,$(b))))
+
+TEST_RESULTS += $(foreach b,$(BUILDS),$(RESULTS)/test/resets_powerup_metric_$(b).result)
+
 endif

@@ -6,6 +6,7 @@ TOP_DIR    := $(BUILD)/top
 TOP_CHK_F  := $(filter-out $(CHECKERS_F) rtl/ra_%,$(wildcard rtl/*/rdm_*_chk.f))
 TOP_CFLAGS := -O2
 TOP_MODEL  := $(wildcard dv/model/rdm_model/*.py dv/model/rdm_model/fixed/*.py)
+TOP_DV_SV  := dv/top/rdm_top_powerup.sv
 
 # Scenario runs per build. A case with two runs (NAME_quiet, NAME_busy) is generated once.
 SCN_CI         := single_9600 single_4800 single_2400 live_change flush_end \
@@ -41,12 +42,12 @@ define top_build_rules
 $(TOP_DIR)/$(1)/options.txt: FORCE
 	@$$(call options_file,$(TOP_OPTIONS_$(2)))
 
-$(TOP_DIR)/$(1)/build.stamp: $(SOURCES) dv/top/harness.cpp $(if $(filter cov,$(2)),$(wildcard dv/coverage/rdm_cov_dump.*)) \
-    $(TOP_DIR)/$(1)/options.txt
+$(TOP_DIR)/$(1)/build.stamp: $(SOURCES) dv/top/harness.cpp $(TOP_DV_SV) \
+    $(if $(filter cov,$(2)),$(wildcard dv/coverage/rdm_cov_dump.*)) $(TOP_DIR)/$(1)/options.txt
 	@mkdir -p $$(@D)
 	@if verilator $(TOP_OPTIONS_$(2)) \
 	    -f $(COMMON_F) -f $(CHECKERS_F) -f $(MACRO_F) -f $(TOP_F) $(addprefix -f ,$(TOP_CHK_F)) \
-	    $(addprefix -G,$(PARAMS_$(3))) --top-module rdm_top dv/top/harness.cpp \
+	    $(TOP_DV_SV) $(addprefix -G,$(PARAMS_$(3))) --top-module rdm_top dv/top/harness.cpp \
 	    -Mdir $$(@D)/obj -j 4 > $$(@D)/build.log 2>&1; then echo ok > $$@; \
 	  else echo "build failed, see $$(@D)/build.log" > $$@; fi
 endef
