@@ -40,10 +40,23 @@ Features and tests
        the model's jobs on vectors that include bursts ending NO_POSTAMBLE on
        the head of the sync word, which a sync search reaching back over the
        close would answer with a false burst
+   * - unreset framer configuration at power-up
+     - ``frm`` case ``unloaded_set``
+     - the last channel's power-up set holds a sync length of 4, which must
+       still be there when reset ends, and one present symbol reaches that
+       channel before its first marker. The channel reads as idle, and the
+       clean bursts that follow are checked against the reference with every
+       checker assertion on
    * - Viterbi decoder, erasures, quality
      - ``dec``
      - decoder items against the model for every R and C limit, with a
        stalling sink on seed 2
+   * - unreset path metrics at power-up
+     - ``dec`` case ``powerup_metric``
+     - two path metrics start within 1,024 of the negative and positive
+       20-bit limits with the metric pipeline idle and must hold those values
+       until reset ends. The bursts that follow are checked against the
+       reference decoder with every checker assertion on
    * - output pool, quotas, drops, status word, AXI4-Stream
      - ``ctrl_out``
      - bursts against the testbench scoreboard, which takes each channel's
@@ -212,6 +225,10 @@ resets_first_access    seven resets inside bursts; a COMMIT, tap write, shadow w
                        read, refused COMMAND and accepted COMMIT in the first cycle
                        after reset; accesses cut by reset; a burst queued behind a
                        stalled sink never comes out after reset
+resets_powerup_metric  the first_access case from a power-up state in which two path   corners
+                       metrics lie within 1,024 of the 20-bit limits and the metric
+                       pipeline is idle (dv/top/rdm_top_powerup.sv), so no checker
+                       may judge them before the first block loads them
 =====================  ==============================================================  =======
 
 Review cases
