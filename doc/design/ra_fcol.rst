@@ -37,6 +37,11 @@ of the carrier is in stage 1". The second term covers the cycle of a frame's
 first sample, in which the flag is still low, so control never changes the
 set that the snapshot takes.
 
+Control also gets the flag alone (``cfg.in_collection[c]``) and the 32-bit
+stamp of the carrier's last stored sample (``cfg.last_stamp[c]``), which is
+loaded at every write request of the carrier. A commit that saw a frame in
+collection injects its marker from that stamp.
+
 Per-carrier state
 -----------------
 
@@ -46,6 +51,7 @@ state                             bits      use
 latched start, valid              33        next frame's start stamp
 frame number                      16        given to the next frame started
 retune pending, in collection     2
+stamp of the last stored sample   32        control's injection sample
 address, sample, slot, bank       28        frame position
 last sample, last slot, shift     18        taken from the set at the start
 banks held by SEQ, last handed    3         bank choice
@@ -59,7 +65,8 @@ The snapshot is kept per bank and not per carrier. The hand-over outputs
 copy cannot change until the sequencer returns the bank. A copy per carrier
 would be overwritten when the next frame starts, which can happen in the
 cycle after the last sample of the previous one. At NUM_CAR = 4 the
-collector synthesizes to about 2,370 registers, most of them the snapshots.
+collector synthesizes to 2,684 registers (``make pnr-synth-ra_fcol``), most
+of them the snapshots.
 
 Banks and hand-over
 -------------------
@@ -150,9 +157,11 @@ SIC reads and writes                                    1 each a cycle
 ======================================================  ====================
 
 Synthesis of each unit alone at NUM_CAR = 4 against the slow corner and a
-16.276 ns clock meets timing. The collector's latest path runs from the
-``mark.stamp`` input through the start stamp adder, and the store's from
-``sel.user`` to the macro read enable, with about 3.4 ns to spare.
+16.276 ns clock (``make pnr-synth-ra_fcol``) leaves the collector 1.10 ns
+short, on the path from the ``mark.stamp`` input through the start stamp
+adder to a carrier's start stamp register. The input carries the ports'
+6.5 ns input delay. The store meets the clock, and its latest path runs from
+``sel.user`` to the macro read enable.
 
 Checks
 ------
@@ -162,7 +171,9 @@ pass Verilator -Wall, slang and the elaboration check alone at NUM_CAR = 4
 and 1.
 
 * collector: ready out of reset, items only for built carriers, the set of a
-  carrier stable while it is collecting, a bank never written while the
+  carrier stable while it is collecting, every stored sample inside a frame
+  in collection, the last stamp equal to the extended stamp of the last
+  stored sample and changed only by a store, a bank never written while the
   sequencer holds it, never handed over twice, returned only when held, the
   writes of a frame at consecutive addresses of one bank, the hand-over with
   the frame's last write and the snapshot taken at its first, the frame

@@ -110,6 +110,7 @@ module rdm_ra_fcol #(
     logic    [    SHIFT_W-1:0] shift;
     logic    [            1:0] held;
     logic                      in_collection;
+    logic    [    COUNT_W-1:0] last_stamp;
     logic                      handed;
     ra_cfg_t                   snapshot       [2];
     logic    [FRAME_NUM_W-1:0] snapshot_number[2];
@@ -218,6 +219,13 @@ module rdm_ra_fcol #(
       end
     end
 
+    // LAST STORED SAMPLE
+    always_ff @(posedge clk) begin
+      if (go || keep) begin
+        last_stamp <= s1_stamp;
+      end
+    end
+
     // SNAPSHOT BY BANK
     // The snapshot and number stay in place while the sequencer holds the bank, so the
     // hand-over outputs never see the next frame's start.
@@ -263,10 +271,12 @@ module rdm_ra_fcol #(
     assign frame.done_number[car] = snapshot_number[handed];
     assign frame.done_cfg[car]    = snapshot[handed];
 
-    assign collect[car]        = in_collection;
-    assign cfg.collecting[car] = in_collection || here;
-    assign frame_number[car]   = number;
-    assign busy[car]           = held;
+    assign collect[car]           = in_collection;
+    assign cfg.collecting[car]    = in_collection || here;
+    assign cfg.in_collection[car] = in_collection;
+    assign cfg.last_stamp[car]    = last_stamp;
+    assign frame_number[car]      = number;
+    assign busy[car]              = held;
   end
 
   // STORE STAGE

@@ -7,8 +7,11 @@ module rdm_ra_fcol_chk #(
     input logic                                                    in_valid,
     input logic                                                    in_ready,
     input rdm_pkg::item_hdr_t                                      in_hdr,
+    input logic                      [       rdm_pkg::COUNT_W-1:0] mark_count,
     input rdm_ra_pkg::ra_cfg_t                                     cfg            [NUM_CAR],
     input logic                      [                NUM_CAR-1:0] collecting,
+    input logic                      [                NUM_CAR-1:0] in_collection,
+    input logic                      [       rdm_pkg::COUNT_W-1:0] last_stamp     [NUM_CAR],
     input logic                                                    wr_valid,
     input logic                      [      rdm_ra_pkg::CAR_W-1:0] wr_car,
     input logic                                                    wr_bank,
@@ -71,6 +74,16 @@ module rdm_ra_fcol_chk #(
   assert property ($onehot0(done))
   else $error("rdm_ra_fcol: two hand-overs in one cycle");
 
+  // ITEM HISTORY
+  // Stamps and counts of the items one to three cycles back, kept by hand like the sets below.
+  logic [STAMP_W-1:0] item_stamp[3];
+  logic [COUNT_W-1:0] item_count[3];
+
+  always_ff @(posedge clk) begin
+    item_stamp <= {in_hdr.stamp, item_stamp[0:1]};
+    item_count <= {mark_count, item_count[0:1]};
+  end
+
   // PER CARRIER
   for (genvar car = 0; car < NUM_CAR; car++) begin : g_car
     logic [1:0] seq_held;  // banks the sequencer was given and has not returned
@@ -90,10 +103,17 @@ module rdm_ra_fcol_chk #(
     logic was_start;
     logic [FRAME_NUM_W-1:0] last_number;
     logic [FRAME_NUM_W-1:0] car_number;
+    logic car_in_collection;
+    logic [COUNT_W-1:0] car_last_stamp;
+    logic [COUNT_W-1:0] last_seen;
+    logic [COUNT_W-1:0] seen_before;
+    logic [1:0] frame_open;  // in collection one and two cycles back
 
     // Arrays are copied into plain signals for the sampled-value functions.
     assign car_cfg    = cfg[car];
     assign car_number = frame_number[car];
+    assign car_in_collection = in_collection[car];
+    assign car_last_stamp = last_stamp[car];
     assign write_here = wr_valid && 32'(wr_car) == car;
     assign drop_here  = drop_valid && 32'(drop_car) == car;
     assign frame_len  = 4 * 32'(done_cfg[car].num_slots) * 32'(done_cfg[car].slot_len);
@@ -134,6 +154,13 @@ module rdm_ra_fcol_chk #(
       end
     end
 
+    // Copied through reset as well, so that they are current in the first cycle after it.
+    always_ff @(posedge clk) begin
+      last_seen   <= car_last_stamp;
+      seen_before <= last_seen;
+      frame_open  <= {frame_open[0], car_in_collection};
+    end
+
     // CONFIGURATION HANDSHAKE
     a_cfg_stable :
     assert property (was_collecting |-> car_cfg == last_cfg)
@@ -142,6 +169,28 @@ module rdm_ra_fcol_chk #(
     a_write_collecting :
     assert property (write_here |-> $past(collecting[car], 2))
     else $error("rdm_ra_fcol: carrier %0d written outside a frame", car);
+
+    // FRAME IN COLLECTION AND LAST STAMP
+    // A stored item is at stage 0 three cycles and at stage 1 two cycles before its write.
+    a_in_collection :
+    assert property (car_in_collection |-> collecting[car])
+    else $error("rdm_ra_fcol: carrier %0d in collection without collecting", car);
+
+    a_write_in_collection :
+    assert property (write_here |-> (wr_addr == '0 ? frame_open[0] : frame_open[1]))
+    else $error("rdm_ra_fcol: carrier %0d stored a sample outside its frame in collection", car);
+
+    // The low bits are the item's stamp and the age fits the extension's range.
+    a_last_stamp :
+    assert property (write_here |-> last_seen[STAMP_W-1:0] == item_stamp[2] &&
+        32'(item_count[2] - last_seen) <= 2 ** (STAMP_W - 1))
+    else $error("rdm_ra_fcol: carrier %0d last stamp is not its stored sample's", car);
+
+    // Two registered copies are compared, because the stamp read straight from the array
+    // showed the simulator a change that no register made.
+    a_last_stamp_held :
+    assert property (last_seen != seen_before |-> write_here)
+    else $error("rdm_ra_fcol: carrier %0d last stamp changed without a stored sample", car);
 
     // BANK OWNERSHIP
     a_handed_once :

@@ -21,10 +21,12 @@ module rdm_ra_fcol_wrap
     input logic [COUNT_W-1:0] mark_count,
 
     // ACTIVE SETS
-    input  ra_cfg_t [NUM_CAR-1:0] cfg_set,
-    input  logic    [NUM_CAR-1:0] cfg_retune,
-    input  logic    [NUM_CAR-1:0] cfg_flush,
-    output logic    [NUM_CAR-1:0] cfg_collecting,
+    input  ra_cfg_t [NUM_CAR-1:0]              cfg_set,
+    input  logic    [NUM_CAR-1:0]              cfg_retune,
+    input  logic    [NUM_CAR-1:0]              cfg_flush,
+    output logic    [NUM_CAR-1:0]              cfg_collecting,
+    output logic    [NUM_CAR-1:0]              cfg_in_collection,
+    output logic    [NUM_CAR-1:0][COUNT_W-1:0] cfg_last_stamp,
 
     // TO FRAME STORE
     output logic                 wr_valid,
@@ -58,17 +60,18 @@ module rdm_ra_fcol_wrap
   rdm_ra_evt_if evt_link ();
 
   // INPUTS
-  assign in_link.valid   = in_valid;
-  assign in_link.hdr     = in_hdr;
-  assign in_link.i       = in_i;
-  assign in_link.q       = in_q;
-  assign in_ready        = in_link.ready;
-  assign mark_link.valid = mark_valid;
-  assign mark_link.stamp = mark_stamp;
-  assign mark_link.count = mark_count;
-  assign cfg_link.retune = cfg_retune;
-  assign cfg_link.flush  = cfg_flush;
-  assign cfg_collecting  = cfg_link.collecting;
+  assign in_link.valid     = in_valid;
+  assign in_link.hdr       = in_hdr;
+  assign in_link.i         = in_i;
+  assign in_link.q         = in_q;
+  assign in_ready          = in_link.ready;
+  assign mark_link.valid   = mark_valid;
+  assign mark_link.stamp   = mark_stamp;
+  assign mark_link.count   = mark_count;
+  assign cfg_link.retune   = cfg_retune;
+  assign cfg_link.flush    = cfg_flush;
+  assign cfg_collecting    = cfg_link.collecting;
+  assign cfg_in_collection = cfg_link.in_collection;
 
   // STORE WRITES
   assign wr_valid = wr_link.valid;
@@ -85,6 +88,7 @@ module rdm_ra_fcol_wrap
 
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_car
     assign cfg_link.cfg[c]      = cfg_set[c];
+    assign cfg_last_stamp[c]    = cfg_link.last_stamp[c];
     assign frame_done_number[c] = frame_link.done_number[c];
     assign frame_done_cfg[c]    = frame_link.done_cfg[c];
   end
