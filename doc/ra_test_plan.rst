@@ -417,9 +417,6 @@ Open points
   nothing at the ports holds a frame in SIC (the sink drops whole bursts
   instead of stalling), so dropped_frames checks only that every frame is
   delivered whole or counted.
-* A commit that changes a channelizer field inside a frame injects at the
-  wrong sample. commit_retune_inside fails in both builds and is listed in
-  dv/known_issues.txt.
 * The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
   results). Seed 9 first drew a frame format whose commit the active bound
   refuses, and the generator now draws the format again in that case.

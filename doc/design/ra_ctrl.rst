@@ -74,12 +74,30 @@ Apply
 -----
 
 A carrier leaves PENDING only while the collector reports no frame, and its
-channelizer fields reach ``rdm_sched_if`` through the active set. The marker
-is issued at the first accepted sample from the apply cycle on, as in the
-demodulator's apply sequencer, but without the park handshake, because a
-frame boundary already is the idle point. In this block no APPLY marker
-reaches the output unit, so control takes no retirement, and one that came
-would set INTERNAL_OVERFLOW.
+channelizer fields reach ``rdm_sched_if`` through the active set. There is no
+park handshake as in the demodulator's apply sequencer, because a frame
+boundary already is the idle point. In this block no APPLY marker reaches the
+output unit, so control takes no retirement, and one that came would set
+INTERNAL_OVERFLOW.
+
+A changed channelizer field sends a marker under one of two rules:
+
+* A commit that saw ``cfg.in_collection[c]`` high in PENDING waits for the
+  sample stamped e + 128, where e is ``cfg.last_stamp[c]``, the stamp of the
+  last sample that the collector stored. At the apply that sample is 1 to
+  128 samples ahead, so we keep only the low 8 bits of e + 128 and compare
+  them with the low 8 bits of the sample counter. The first match is the
+  injection sample. Both sides are registers, so the compare adds only an AND
+  with ``sched.sample_valid`` before ``inject_due``. A full 32-bit compare on
+  every carrier loaded the sample counter, whose increment from
+  ``sched.sample_valid`` then missed the clock in unit synthesis.
+* A flush, and a commit that saw no frame, issue the marker at the first
+  accepted sample from the apply cycle on.
+
+Both rules leave the marker waiting until the injection sample comes, and the
+carrier then stays out of IDLE and takes no further apply. A flush accepted
+during the wait of a commit's marker would otherwise turn it into a flush
+marker, so the flush flag of the marker is saved at the apply.
 
 The old set's quota stays in force until the carrier drains, because the
 last old frame can still deliver bursts. The old coefficient bank is
@@ -101,7 +119,11 @@ request, the rule that the active set changes only from PENDING and never in
 a cycle after one with ``collecting`` high, one-cycle flush pulses, the
 stability of the channelizer fields while a marker is due, that DRAINING
 ends only without a frame in SIC, that the quotas in force fit the pool, the
-marker order, the carrier numbers of all events and the interrupt level.
+marker order, the carrier numbers of all events and the interrupt level. For
+the injection sample it keeps its own record of whether the carrier saw a
+frame in collection while pending, and asserts that ``inject_due`` rises in
+exactly the cycle after the sample that the rule names, never at another
+time, and that at a waited apply the sample stamped e + 128 is still ahead.
 
 What was run on the unit alone: Verilator -Wall and slang at NUM_CAR = 4 and
 1 with the checker bound, the elaboration check at both builds through a

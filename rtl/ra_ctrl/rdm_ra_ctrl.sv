@@ -91,8 +91,8 @@ module rdm_ra_ctrl #(
   );
 
   // APPLY
-  ra_apply_state_e                    state        [NUM_CAR];
-  ra_cfg_t                            active       [NUM_CAR];
+  ra_apply_state_e                    state         [NUM_CAR];
+  ra_cfg_t                            active        [NUM_CAR];
   logic            [     NUM_CAR-1:0] marker;
   logic            [     NUM_CAR-1:0] inject_due;
   logic            [     NUM_CAR-1:0] inject_flush;
@@ -101,10 +101,16 @@ module rdm_ra_ctrl #(
   logic            [     NUM_CAR-1:0] retune;
   logic            [     NUM_CAR-1:0] collecting;
   logic            [     NUM_CAR-1:0] busy;
-  logic            [     BOUND_W-1:0] active_bound [NUM_CAR];
-  logic            [  PAGE_CNT_W-1:0] in_force     [NUM_CAR];
-  logic            [  PAGE_CNT_W-1:0] prev_force   [NUM_CAR];
-  logic            [  PAGE_CNT_W-1:0] held         [NUM_CAR];
+  logic            [     NUM_CAR-1:0] in_collection;
+  logic            [     MATCH_W-1:0] last_low      [NUM_CAR];
+  // verilator lint_off UNUSEDSIGNAL
+  // The upper bits are read by the bound checker only
+  logic            [     COUNT_W-1:0] last_stamp    [NUM_CAR];
+  // verilator lint_on UNUSEDSIGNAL
+  logic            [     BOUND_W-1:0] active_bound  [NUM_CAR];
+  logic            [  PAGE_CNT_W-1:0] in_force      [NUM_CAR];
+  logic            [  PAGE_CNT_W-1:0] prev_force    [NUM_CAR];
+  logic            [  PAGE_CNT_W-1:0] held          [NUM_CAR];
   logic            [RA_BANKS_MAX-1:0] bank_locked;
   logic                               misorder;
   logic                               cmd_valid;
@@ -116,31 +122,34 @@ module rdm_ra_ctrl #(
       .NUM_CAR (NUM_CAR),
       .RA_BANKS(RA_BANKS)
   ) u_apply (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd_valid   (cmd_valid),
-      .cmd_car     (cmd_car),
-      .cmd_flush   (cmd_flush),
-      .cmd_bound   (admit_bound),
-      .shadow      (shadow),
-      .collecting  (collecting),
-      .busy        (busy),
-      .sample_valid(sched.sample_valid),
-      .inject_valid(sched.inject_valid),
-      .inject_ch   (sched.inject_ch),
-      .inject_due  (inject_due),
-      .inject_flush(inject_flush),
-      .chan_en     (chan_en),
-      .state       (state),
-      .active      (active),
-      .retune      (retune),
-      .flush       (flush),
-      .marker      (marker),
-      .active_bound(active_bound),
-      .in_force    (in_force),
-      .prev_force  (prev_force),
-      .bank_locked (bank_locked),
-      .misorder    (misorder)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_valid    (cmd_valid),
+      .cmd_car      (cmd_car),
+      .cmd_flush    (cmd_flush),
+      .cmd_bound    (admit_bound),
+      .shadow       (shadow),
+      .collecting   (collecting),
+      .busy         (busy),
+      .in_collection(in_collection),
+      .last_stamp   (last_low),
+      .sample_valid (sched.sample_valid),
+      .sample_count (sample_count[MATCH_W-1:0]),
+      .inject_valid (sched.inject_valid),
+      .inject_ch    (sched.inject_ch),
+      .inject_due   (inject_due),
+      .inject_flush (inject_flush),
+      .chan_en      (chan_en),
+      .state        (state),
+      .active       (active),
+      .retune       (retune),
+      .flush        (flush),
+      .marker       (marker),
+      .active_bound (active_bound),
+      .in_force     (in_force),
+      .prev_force   (prev_force),
+      .bank_locked  (bank_locked),
+      .misorder     (misorder)
   );
 
   // Every interface bit is driven or read one carrier at a time, because a lone unit sees its
@@ -150,6 +159,9 @@ module rdm_ra_ctrl #(
     assign cfg.retune[car]         = retune[car];
     assign seq.flush[car]          = flush[car];
     assign collecting[car]         = cfg.collecting[car];
+    assign in_collection[car]      = cfg.in_collection[car];
+    assign last_stamp[car]         = cfg.last_stamp[car];
+    assign last_low[car]           = last_stamp[car][MATCH_W-1:0];
     assign busy[car]               = seq.busy[car];
     assign cfg.cfg[car]            = active[car];
     assign sched.active_en[car]    = chan_en[car];

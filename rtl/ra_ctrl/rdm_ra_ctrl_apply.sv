@@ -17,13 +17,18 @@ module rdm_ra_ctrl_apply #(
     input logic                [NUM_CAR-1:0] collecting,
     input logic                [NUM_CAR-1:0] busy,
 
+    // frame collector
+    input logic [                 NUM_CAR-1:0] in_collection,
+    input logic [rdm_ra_ctrl_pkg::MATCH_W-1:0] last_stamp   [NUM_CAR], // low bits
+
     // channelizer
-    input  logic                     sample_valid,
-    input  logic                     inject_valid,
-    input  logic [rdm_pkg::CH_W-1:0] inject_ch,
-    output logic [      NUM_CAR-1:0] inject_due,
-    output logic [      NUM_CAR-1:0] inject_flush,
-    output logic [      NUM_CAR-1:0] chan_en,
+    input  logic                                sample_valid,
+    input  logic [rdm_ra_ctrl_pkg::MATCH_W-1:0] sample_count,  // low bits
+    input  logic                                inject_valid,
+    input  logic [           rdm_pkg::CH_W-1:0] inject_ch,
+    output logic [                 NUM_CAR-1:0] inject_due,
+    output logic [                 NUM_CAR-1:0] inject_flush,
+    output logic [                 NUM_CAR-1:0] chan_en,
 
     output rdm_ra_ctrl_pkg::ra_apply_state_e state[NUM_CAR],
     output rdm_ra_pkg::ra_cfg_t active[NUM_CAR],
@@ -55,7 +60,13 @@ module rdm_ra_ctrl_apply #(
     logic                  chan_change;
     logic                  marker_wait;  // applied, the injection sample has not come
     logic                  fire;
+    logic                  waited;  // a frame was in collection since the commit
+    logic                  stamp_rule;
+    logic                  stamp_wait;  // the injection sample is the one stamped marker_stamp
+    logic [   MATCH_W-1:0] marker_stamp;
+    logic                  stamp_hit;
     logic                  pend_flush;
+    logic                  marker_flush;  // the waiting marker was sent by a flush
     logic [   BOUND_W-1:0] pend_bound;
     logic                  prev_live;  // frames of an older set may still be in SIC
     logic [PAGE_CNT_W-1:0] prev_quota;
@@ -73,8 +84,14 @@ module rdm_ra_ctrl_apply #(
     assign apply_now = (state[car] == RAP_PENDING) && !collecting[car] && !flush[car] &&
                        !marker_wait && !inject_due[car] && !cmd_here;
 
-    // The injection sample is the first sample accepted in the apply cycle or later.
-    assign fire = (apply_now && chan_change) || marker_wait;
+    // A commit that waited for a frame injects INJECT_DELAY samples after the frame's last
+    // stored sample, so the restarted filters keep the item grid. Any other apply injects at the
+    // first sample accepted in the apply cycle or later. At the apply the stamp lies 1 to
+    // INJECT_DELAY samples ahead, so the first match of the low MATCH_W bits is the stamp itself,
+    // and the sample counter takes no 32-bit compare.
+    assign stamp_rule = waited && !pend_flush;
+    assign stamp_hit  = !stamp_wait || sample_count == marker_stamp;
+    assign fire       = (apply_now && chan_change && !stamp_rule) || (marker_wait && stamp_hit);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -83,10 +100,14 @@ module rdm_ra_ctrl_apply #(
         retune[car]       <= 1'b0;
         flush[car]        <= 1'b0;
         marker_wait       <= 1'b0;
+        waited            <= 1'b0;
+        stamp_wait        <= 1'b0;
+        marker_stamp      <= '0;
         inject_due[car]   <= 1'b0;
         inject_flush[car] <= 1'b0;
         chan_en[car]      <= 1'b0;
         pend_flush        <= 1'b0;
+        marker_flush      <= 1'b0;
         pend_bound        <= '0;
         active_bound[car] <= '0;
         prev_live         <= 1'b0;
@@ -104,6 +125,13 @@ module rdm_ra_ctrl_apply #(
           pend_bound <= cmd_bound;
         end
 
+        // frame seen while pending
+        if (cmd_here || apply_now) begin
+          waited <= 1'b0;
+        end else if (state[car] == RAP_PENDING && in_collection[car]) begin
+          waited <= 1'b1;
+        end
+
         // frame boundary
         if (apply_now) begin
           state[car]        <= RAP_DRAINING;
@@ -118,10 +146,20 @@ module rdm_ra_ctrl_apply #(
         end
 
         // marker
+        // A flush accepted while the marker waits must not mark it as its own.
+        if (apply_now) begin
+          marker_flush <= pend_flush;
+        end
+        if (apply_now && chan_change && stamp_rule) begin
+          marker_wait  <= 1'b1;
+          stamp_wait   <= 1'b1;
+          marker_stamp <= last_stamp[car] + MATCH_W'(INJECT_DELAY);
+        end
         if (fire && sample_valid) begin
           marker_wait       <= 1'b0;
+          stamp_wait        <= 1'b0;
           inject_due[car]   <= 1'b1;
-          inject_flush[car] <= pend_flush;
+          inject_flush[car] <= marker_wait ? marker_flush : pend_flush;
         end else if (fire) begin
           marker_wait <= 1'b1;
         end

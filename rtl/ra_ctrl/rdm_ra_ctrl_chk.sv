@@ -24,6 +24,8 @@ module rdm_ra_ctrl_chk #(
     input rdm_ra_pkg::ra_cfg_t active[NUM_CAR],
     input rdm_ra_pkg::ra_cfg_t shadow[NUM_CAR],
     input logic [NUM_CAR-1:0] collecting,
+    input logic [NUM_CAR-1:0] in_collection,
+    input logic [rdm_pkg::COUNT_W-1:0] last_stamp[NUM_CAR],
     input logic [NUM_CAR-1:0] busy,
     input logic [NUM_CAR-1:0] retune,
     input logic [NUM_CAR-1:0] flush,  // to the collector and the sequencer
@@ -31,6 +33,7 @@ module rdm_ra_ctrl_chk #(
     input logic inject_valid,
     input logic [rdm_pkg::CH_W-1:0] inject_ch,
     input logic sample_valid,
+    input logic [rdm_pkg::COUNT_W-1:0] sample_count,
     input logic mark_valid,
     input logic [rdm_ra_ctrl_pkg::PAGE_CNT_W-1:0] in_force[NUM_CAR],
     input logic misorder,
@@ -44,7 +47,8 @@ module rdm_ra_ctrl_chk #(
     input logic cancel_valid,
     input logic [rdm_ra_pkg::CAR_W-1:0] cancel_car,
     input logic cmd_valid,
-    input logic [IDX_W-1:0] cmd_car
+    input logic [IDX_W-1:0] cmd_car,
+    input logic cmd_flush
 );
 
   import rdm_pkg::*;
@@ -92,12 +96,15 @@ module rdm_ra_ctrl_chk #(
     assign car_state = state[car];
 
     // Registered copies stand in for $past, which Verilator misreads on these array elements.
-    ra_apply_state_e prev_state;
-    ra_cfg_t         prev_active;
-    ra_cfg_t         prev_shadow;
-    logic            prev_collecting;
-    logic            prev_due;
-    logic            prev_busy;
+    ra_apply_state_e               prev_state;
+    ra_cfg_t                       prev_active;
+    ra_cfg_t                       prev_shadow;
+    logic                          prev_collecting;
+    logic                          prev_due;
+    logic                          prev_busy;
+    logic                          prev_sample;
+    logic            [COUNT_W-1:0] prev_count;
+    logic            [COUNT_W-1:0] prev_last_stamp;
 
     always_ff @(posedge clk) begin
       prev_state      <= car_state;
@@ -106,6 +113,9 @@ module rdm_ra_ctrl_chk #(
       prev_collecting <= collecting[car];
       prev_due        <= inject_due[car];
       prev_busy       <= busy[car];
+      prev_sample     <= sample_valid;
+      prev_count      <= sample_count;
+      prev_last_stamp <= last_stamp[car];
     end
     assign active_set = active[car];
     assign shadow_set = shadow[car];
@@ -147,6 +157,78 @@ module rdm_ra_ctrl_chk #(
     a_pend_stable :
     assert property (inject_due[car] && prev_due |-> active_set == prev_active)
     else $error("rdm_ra_ctrl: carrier %0d channelizer fields changed with a marker due", car);
+
+    // INJECTION SAMPLE
+    // The apply of cycle n is seen in cycle n + 1, with the retune pulse when a channelizer field
+    // changed. A commit that saw a frame in collection while pending injects at the sample
+    // stamped INJECT_DELAY after the frame's last stored sample, any other apply at the first
+    // sample accepted in cycle n or later.
+    logic               cmd_here;
+    logic               pend_is_flush;
+    logic               saw_frame;
+    logic               stamp_rule;
+    logic               applied;
+    logic               due_rise;
+    logic               open_first;
+    logic               open_stamp;
+    logic [COUNT_W-1:0] expect_stamp;
+    logic [COUNT_W-1:0] stamp_ahead;
+
+    assign cmd_here    = cmd_valid && 32'(cmd_car) == car;
+    assign applied     = prev_state == RAP_PENDING && car_state == RAP_DRAINING && retune[car];
+    assign due_rise    = inject_due[car] && !prev_due;
+    assign stamp_rule  = saw_frame && !pend_is_flush;
+    assign stamp_ahead = prev_last_stamp + COUNT_W'(INJECT_DELAY) - prev_count;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pend_is_flush <= 1'b0;
+        saw_frame     <= 1'b0;
+        open_first    <= 1'b0;
+        open_stamp    <= 1'b0;
+        expect_stamp  <= '0;
+      end else begin
+        if (cmd_here) begin
+          pend_is_flush <= cmd_flush;
+          saw_frame     <= 1'b0;
+        end else if (car_state == RAP_PENDING && in_collection[car]) begin
+          saw_frame <= 1'b1;
+        end
+
+        if (applied && stamp_rule) begin
+          open_stamp   <= 1'b1;
+          expect_stamp <= prev_last_stamp + COUNT_W'(INJECT_DELAY);
+        end else if (applied && !prev_sample) begin
+          open_first <= 1'b1;
+        end
+        if (due_rise) begin
+          open_first <= 1'b0;
+          open_stamp <= 1'b0;
+        end
+      end
+    end
+
+    a_stamp_ahead :
+    assert property (applied && stamp_rule |->
+        stamp_ahead != '0 && 32'(stamp_ahead) <= INJECT_DELAY)
+    else $error("rdm_ra_ctrl: carrier %0d applied with its injection sample not ahead", car);
+
+    a_inject_first_now :
+    assert property (applied && !stamp_rule && prev_sample |-> due_rise)
+    else $error("rdm_ra_ctrl: carrier %0d missed the sample of its apply cycle", car);
+
+    a_inject_first :
+    assert property (open_first |-> due_rise == prev_sample)
+    else $error("rdm_ra_ctrl: carrier %0d marker not at the first sample after its apply", car);
+
+    a_inject_stamp :
+    assert property (open_stamp |-> due_rise == (prev_sample && prev_count == expect_stamp))
+    else $error("rdm_ra_ctrl: carrier %0d marker not at the sample stamped %0h", car, expect_stamp);
+
+    a_due_expected :
+    assert property (due_rise |-> open_first || open_stamp ||
+        (applied && !stamp_rule && prev_sample))
+    else $error("rdm_ra_ctrl: carrier %0d marker due without an apply", car);
 
     a_idle_after_drain :
     assert property (car_state == RAP_IDLE && prev_state == RAP_DRAINING |-> !prev_busy)

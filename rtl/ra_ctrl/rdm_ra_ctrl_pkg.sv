@@ -14,6 +14,8 @@ package rdm_ra_ctrl_pkg;
   localparam int unsigned BOUND_W = 26;  // SIC bound in cycles, largest field values included
   localparam int unsigned PERIOD_W = 28;  // frame period in cycles, largest field values included
   localparam int unsigned SETTLE_CYCLES = 3;  // after an apply, before seq.busy is trusted
+  localparam int unsigned INJECT_DELAY = 128;  // input samples from a frame's last to a marker
+  localparam int unsigned MATCH_W = 8;  // low stamp bits compared for a marker, > log2(INJECT_DELAY)
 
   // GLOBAL REGISTER WORDS
   localparam logic [2:0] RG_ID = 3'd0;

@@ -65,13 +65,15 @@ module rdm_ra_ctrl_wrap
     input logic [6:0] unit_overflow,  // chan, pwr, tim, ddet, frm, dec, out
 
     // FRAME MARKS AND ACTIVE SETS
-    output logic                  mark_valid,
-    output logic    [COUNT_W-1:0] mark_stamp,
-    output logic    [COUNT_W-1:0] mark_count,
-    output ra_cfg_t [NUM_CAR-1:0] cfg_set,
-    output logic    [NUM_CAR-1:0] cfg_retune,
-    output logic    [NUM_CAR-1:0] cfg_flush,
-    input  logic    [NUM_CAR-1:0] cfg_collecting,
+    output logic                               mark_valid,
+    output logic    [COUNT_W-1:0]              mark_stamp,
+    output logic    [COUNT_W-1:0]              mark_count,
+    output ra_cfg_t [NUM_CAR-1:0]              cfg_set,
+    output logic    [NUM_CAR-1:0]              cfg_retune,
+    output logic    [NUM_CAR-1:0]              cfg_flush,
+    input  logic    [NUM_CAR-1:0]              cfg_collecting,
+    input  logic    [NUM_CAR-1:0]              cfg_in_collection,
+    input  logic    [NUM_CAR-1:0][COUNT_W-1:0] cfg_last_stamp,
 
     // SEQUENCER
     output logic          [    NUM_CAR-1:0] seq_flush,
@@ -149,20 +151,22 @@ module rdm_ra_ctrl_wrap
           overflow_link.tim_flag, overflow_link.pwr_flag, overflow_link.chan_flag} = unit_overflow;
 
   // MARKS AND SETS
-  assign mark_valid          = mark_link.valid;
-  assign mark_stamp          = mark_link.stamp;
-  assign mark_count          = mark_link.count;
-  assign cfg_retune          = cfg_link.retune;
-  assign cfg_flush           = cfg_link.flush;
-  assign cfg_link.collecting = cfg_collecting;
+  assign mark_valid             = mark_link.valid;
+  assign mark_stamp             = mark_link.stamp;
+  assign mark_count             = mark_link.count;
+  assign cfg_retune             = cfg_link.retune;
+  assign cfg_flush              = cfg_link.flush;
+  assign cfg_link.collecting    = cfg_collecting;
+  assign cfg_link.in_collection = cfg_in_collection;
 
   for (genvar c = 0; c < NUM_CAR; c++) begin : g_car
-    assign sched_pend_rate[c] = sched_link.pend_rate[c];
-    assign sched_pend_bank[c] = sched_link.pend_bank[c];
-    assign sched_pend_freq[c] = sched_link.pend_freq[c];
-    assign outc_quota[c]      = outc_link.quota[c];
-    assign outc_link.held[c]  = outc_held[c];
-    assign cfg_set[c]         = cfg_link.cfg[c];
+    assign sched_pend_rate[c]     = sched_link.pend_rate[c];
+    assign sched_pend_bank[c]     = sched_link.pend_bank[c];
+    assign sched_pend_freq[c]     = sched_link.pend_freq[c];
+    assign outc_quota[c]          = outc_link.quota[c];
+    assign outc_link.held[c]      = outc_held[c];
+    assign cfg_set[c]             = cfg_link.cfg[c];
+    assign cfg_link.last_stamp[c] = cfg_last_stamp[c];
   end
 
   // SEQUENCER

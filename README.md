@@ -660,10 +660,6 @@ that meet the clock in synthesis are laid out (see Layout).
   the stronger burst's refined offset error, set by the weaker burst within
   40 payload symbols. The canceller's last gain segment now takes a short
   remainder (from 363 of 400). Run M5 meets the target at R·C = 80.
-- `ra_top_commit_retune_inside` fails in both builds. The specification
-  places the injection sample of a channelizer change committed while a
-  frame is collected 128 input samples after that frame's last stored
-  sample, and the design injects at the first sample after the frame ends.
 - Four units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
   synthesis from a unit input (−1.11 and −1.03 ns), and ra_det and ra_can are
   over 40,000 cells with no size parameter (see Layout).
