@@ -88,9 +88,9 @@ A changed channelizer field sends a marker under one of two rules:
   128 samples ahead, so we keep only the low 8 bits of e + 128 and compare
   them with the low 8 bits of the sample counter. The first match is the
   injection sample. Both sides are registers, so the compare adds only an AND
-  with ``sched.sample_valid`` before ``inject_due``. A full 32-bit compare on
-  every carrier loaded the sample counter, whose increment from
-  ``sched.sample_valid`` then missed the clock in unit synthesis.
+  with ``sched.sample_valid`` before ``inject_due``. The sample counter's
+  increment from ``sched.sample_valid`` has little slack in unit synthesis,
+  and a 32-bit compare on every carrier loads the counter past the clock.
 * A flush, and a commit that saw no frame, issue the marker at the first
   accepted sample from the apply cycle on.
 

@@ -339,14 +339,13 @@ Slacks are in ns. ra_fbuf's cells include its 64 two-port 1024×32 macros,
 Four units are not laid out, so `make pnr-check` fails on their missing
 figures. ra_fcol and ra_ctrl miss the clock in unit synthesis. Both worst
 paths start at a unit input, which carries the ports' 6.5 ns input delay.
-ra_fcol's netlist is the same as before the pipelining. ra_det and ra_can
-meet the clock but are over 40,000 cells and have no size parameter, so they
-will have to be laid out by their sub-units.
+ra_det and ra_can meet the clock but are over 40,000 cells and have no size
+parameter, so they will have to be laid out by their sub-units.
 
 | unit | size | cells | setup slack (ns) | reason |
 |---|---|---|---|---|
-| ra_fcol | 4 carriers | 12,841 | −1.11 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
-| ra_ctrl | 4 carriers | 21,060 | −1.03 | misses the clock from the accept event input to a carrier's 32-bit event counter |
+| ra_fcol | 4 carriers | 13,347 | −1.10 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
+| ra_ctrl | 4 carriers | 21,285 | −1.04 | misses the clock from the accept event input to a carrier's 32-bit event counter |
 | ra_det | no parameter | 45,206 | +2.36 | over 40,000 cells |
 | ra_can | no parameter | 105,577 | +2.71 | over 40,000 cells |
 
@@ -661,7 +660,7 @@ that meet the clock in synthesis are laid out (see Layout).
   40 payload symbols. The canceller's last gain segment now takes a short
   remainder (from 363 of 400). Run M5 meets the target at R·C = 80.
 - Four units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
-  synthesis from a unit input (−1.11 and −1.03 ns), and ra_det and ra_can are
+  synthesis from a unit input (−1.10 and −1.04 ns), and ra_det and ra_can are
   over 40,000 cells with no size parameter (see Layout).
 - Weak spots of the tests: no case reaches a DROPPED frame, because at the
   channelizer's minimum spacing a 16-slot frame of 128 symbols lasts
