@@ -597,9 +597,9 @@ this tree.
 | false deliveries on noise alone | ≤ 1e-5 a slot | none in 76,800 slots of the bit-exact model (the design would take too long), which cannot show the target | `make ra-target-noise RA_TARGET_SCALE=0.25` |
 | worst admitted load, four carriers at 9,600 sym/s, largest I_MAX | no frame dropped | none dropped; the longest frame took 538,442 cycles in SIC against a bound of 10,944,512 | `make ra-worst-load` |
 
-In `make test` on this tree, 77 of the block's 81 top-level results pass
-bit-exactly against the model and the sent bits, and the close pair and the
-in-frame retune fail in both builds (below). Its 28 bench runs and the
+In `make test` on this tree, 79 of the block's 81 top-level results pass
+bit-exactly against the model and the sent bits, and the close pair fails in
+both builds (below). Its 28 bench runs and the
 targets' smoke run pass. On the RTL before the pipelining and the segment
 rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
 pass), the W4 transition and back-to-back frames at the channelizer's
