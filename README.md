@@ -346,14 +346,13 @@ Slacks are in ns. ra_fbuf's cells include its 64 two-port 1024×32 macros,
 Four units are not laid out, so `make pnr-check` fails on their missing
 figures. ra_fcol and ra_ctrl miss the clock in unit synthesis. Both worst
 paths start at a unit input, which carries the ports' 6.5 ns input delay.
-ra_fcol's netlist is the same as before the pipelining. ra_det and ra_can
-meet the clock but are over 40,000 cells and have no size parameter, so they
-will have to be laid out by their sub-units.
+ra_det and ra_can meet the clock but are over 40,000 cells and have no size
+parameter, so they will have to be laid out by their sub-units.
 
 | unit | size | cells | setup slack (ns) | reason |
 |---|---|---|---|---|
-| ra_fcol | 4 carriers | 12,841 | −1.11 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
-| ra_ctrl | 4 carriers | 21,060 | −1.03 | misses the clock from the accept event input to a carrier's 32-bit event counter |
+| ra_fcol | 4 carriers | 13,347 | −1.10 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
+| ra_ctrl | 4 carriers | 21,285 | −1.04 | misses the clock from the accept event input to a carrier's 32-bit event counter |
 | ra_det | no parameter | 45,206 | +2.36 | over 40,000 cells |
 | ra_can | no parameter | 105,577 | +2.71 | over 40,000 cells |
 
@@ -605,9 +604,9 @@ this tree.
 | false deliveries on noise alone | ≤ 1e-5 a slot | none in 76,800 slots of the bit-exact model (the design would take too long), which cannot show the target | `make ra-target-noise RA_TARGET_SCALE=0.25` |
 | worst admitted load, four carriers at 9,600 sym/s, largest I_MAX | no frame dropped | none dropped; the longest frame took 538,442 cycles in SIC against a bound of 10,944,512 | `make ra-worst-load` |
 
-In `make test` on this tree, 77 of the block's 81 top-level results pass
-bit-exactly against the model and the sent bits, and the close pair and the
-in-frame retune fail in both builds (below). Its 28 bench runs and the
+In `make test` on this tree, 79 of the block's 81 top-level results pass
+bit-exactly against the model and the sent bits, and the close pair fails in
+both builds (below). Its 28 bench runs and the
 targets' smoke run pass. On the RTL before the pipelining and the segment
 rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
 pass), the W4 transition and back-to-back frames at the channelizer's
@@ -667,12 +666,8 @@ that meet the clock in synthesis are laid out (see Layout).
   the stronger burst's refined offset error, set by the weaker burst within
   40 payload symbols. The canceller's last gain segment now takes a short
   remainder (from 363 of 400). Run M5 meets the target at R·C = 80.
-- `ra_top_commit_retune_inside` fails in both builds. The specification
-  places the injection sample of a channelizer change committed while a
-  frame is collected 128 input samples after that frame's last stored
-  sample, and the design injects at the first sample after the frame ends.
 - Four units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
-  synthesis from a unit input (−1.11 and −1.03 ns), and ra_det and ra_can are
+  synthesis from a unit input (−1.10 and −1.04 ns), and ra_det and ra_can are
   over 40,000 cells with no size parameter (see Layout).
 - Weak spots of the tests: no case reaches a DROPPED frame, because at the
   channelizer's minimum spacing a 16-slot frame of 128 symbols lasts
