@@ -135,9 +135,76 @@ def test_commit_inside_a_frame_waits_for_its_end(stream):
     line = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg), timeline.HostEvent(inside, quiet)],
                         taps)
     assert line.frames[1].cfg == cfg and line.frames[2].cfg == quiet
+
+
+def test_retune_inside_a_frame_injects_128_samples_after_its_end(stream):
+    samples, marks, cfg, _ = stream
+    taps = {0: coefficient_banks()[2], 1: coefficient_banks()[2]}
+    moved = replace(cfg, bank=1, freq=(cfg.freq + 0x01000000) & 0xFFFFFFFF)
+    inside = marks[1] + cfg.offset + 2000
+    line = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg),
+                                            timeline.HostEvent(inside, moved)], taps)
+    end = line.ends[line.frames[1].number]
+    assert line.injections[1][0] == end + timeline.INJECTION_DELAY
+    assert line.applies[1][0] == end + 1
+    assert [f.status for f in line.frames] == [seq.RETUNE, seq.DONE, seq.RETUNE, seq.DONE]
+    assert line.frames[1].cfg == cfg and line.frames[3].cfg == moved
+
+    # the same result with the commit placed at the injection sample
+    later = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg),
+                                             timeline.HostEvent(end + timeline.INJECTION_DELAY,
+                                                                moved)], taps)
+    assert later.injections == line.injections
+    assert later.packets() == line.packets()
+
+
+def test_injection_edges_at_the_end_of_a_frame(stream):
+    samples, marks, cfg, _ = stream
+    taps = {0: coefficient_banks()[2], 1: coefficient_banks()[2]}
+    moved = replace(cfg, bank=1)
+    first = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg)], taps)
+    end = first.ends[first.frames[1].number]
+
+    # before the last sample: the commit waits for the frame
+    line = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg),
+                                            timeline.HostEvent(end, moved)], taps)
+    assert line.injections[1][0] == end + timeline.INJECTION_DELAY
+
+    # after the last sample, within the collector's delay: not stated
+    for sample in (end + 1, end + timeline.MARGIN - 1):
+        with pytest.raises(timeline.TimelineError):
+            timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg),
+                                             timeline.HostEvent(sample, moved)], taps)
+
+    # past it: the first sample after the apply
+    sample = end + timeline.MARGIN
+    line = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg),
+                                            timeline.HostEvent(sample, moved)], taps)
+    assert line.injections[1][0] == sample
+
+
+def test_event_just_after_a_frame_start_is_not_stated(stream):
+    samples, marks, cfg, _ = stream
+    taps = {0: coefficient_banks()[2], 1: coefficient_banks()[2]}
+    first = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg)], taps)
+    start = first.frames[1].first_stamp
     with pytest.raises(timeline.TimelineError):
         timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg),
-                                         timeline.HostEvent(inside, replace(cfg, bank=1))], taps)
+                                         timeline.HostEvent(start + 1, replace(cfg, bank=1))], taps)
+
+
+def test_flush_in_pending_injects_at_the_flush(stream):
+    samples, marks, cfg, _ = stream
+    taps = {0: coefficient_banks()[2], 1: coefficient_banks()[2]}
+    moved = replace(cfg, bank=1)
+    inside = marks[1] + cfg.offset + 2000
+    flush = inside + 1001
+    line = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg),
+                                            timeline.HostEvent(inside, moved),
+                                            timeline.HostEvent(flush, moved, flush=True)], taps)
+    assert line.injections[1] == (flush, timeline.chan_fields(moved), 1)
+    assert len(line.injections) == 2
+    assert [f.status for f in line.frames] == [seq.RETUNE, seq.CUT, seq.RETUNE, seq.DONE]
 
 
 def test_flush_cuts_the_frame_in_collection_and_offers_every_step(stream):

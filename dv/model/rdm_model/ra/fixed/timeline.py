@@ -9,6 +9,8 @@ from .config import CarrierSet
 FRAME_NUM_MASK = 0xFFFF
 COUNT_MASK = 0xFF
 MARGIN = 32           # input samples kept between a host event and a frame boundary
+INJECTION_DELAY = 128  # input samples from the last stored sample of the frame a commit waited
+                       # for to its injection sample
 
 
 class TimelineError(Exception):
@@ -19,8 +21,9 @@ class TimelineError(Exception):
 class HostEvent:
     """An accepted COMMIT or FLUSH of a carrier, made before input sample `sample`.
 
-    The carrier's collector must be between frames for a COMMIT that changes a channelizer
-    field, so that the apply and the injection sample are both `sample`.
+    A COMMIT made while a frame is collected applies at that frame's end, and when it changes a
+    channelizer field its injection sample is INJECTION_DELAY input samples after the frame's
+    last stored sample. Otherwise the set applies at once and `sample` is the injection sample.
     """
     sample: int
     cfg: CarrierSet
@@ -44,6 +47,7 @@ class Timeline:
     results: dict = field(default_factory=dict)      # frame number: receiver.FrameResult
     uncertain: list = field(default_factory=list)    # Uncertain, at most one per flush
     applies: list = field(default_factory=list)      # (sample, cfg, retune)
+    injections: list = field(default_factory=list)   # (sample, channelizer fields, flush)
 
     def frame_results(self, choice=None):
         """Frame results with the uncertain frames taken as choice[i] (the first by default)."""
@@ -78,7 +82,8 @@ def chan_fields(cfg):
 
 
 def injections(events):
-    """Channelizer markers of the events: every apply that changes a channelizer field."""
+    """Channelizer markers of the events as if each applied at its own sample: the first guess
+    of run, which collect then corrects."""
     active = admit.RESET_SET
     out_list = []
     for event in events:
@@ -88,9 +93,9 @@ def injections(events):
     return out_list
 
 
-def channel_items(samples, events, banks):
+def channel_items(samples, marks, banks):
+    """DATA items (stamp, I, Q) of a carrier for its channelizer markers."""
     from ...fixed import chan
-    marks = injections(events)
     if not marks:
         return np.zeros((0, 3), dtype=np.int64)
     used = {fields["BANK"]: banks[fields["BANK"]] for _, fields, _ in marks if fields["ENABLE"]}
@@ -100,12 +105,13 @@ def channel_items(samples, events, banks):
 
 
 def collect(items, marks, events, carrier=0):
-    """Frames of one carrier under a sequence of host events (fcol.Frame list, end stamps)."""
+    """Frames of one carrier under a sequence of host events: (fcol.Frame list, end stamps,
+    applies, channelizer markers as (injection sample, fields, flush))."""
     items = np.asarray(items, dtype=np.int64).reshape(-1, 3)
     marks = sorted(int(m) for m in marks)
     events = sorted(events, key=lambda e: e.sample)
     active = admit.RESET_SET
-    frames, ends, applies = [], {}, []
+    frames, ends, applies, markers = [], {}, [], []
     number = 0
     pending_retune = False
     latched = None
@@ -113,13 +119,16 @@ def collect(items, marks, events, carrier=0):
     next_event = 0
     deferred = None
     last_end = None
+    due = None          # injection sample of the last marker
     current = None      # (frame, first item index)
 
-    def apply(event, sample):
-        nonlocal active, pending_retune, latched, number
+    def apply(event, sample, injection):
+        nonlocal active, pending_retune, latched, number, due
         changed = admit.chan_fields(event.cfg) != admit.chan_fields(active)
         if changed:
             pending_retune = True
+            markers.append((injection, chan_fields(event.cfg), int(event.flush)))
+            due = injection
         active = event.cfg
         if not active.enable:
             latched = None
@@ -131,20 +140,24 @@ def collect(items, marks, events, carrier=0):
         if last_end is not None and 0 <= event.sample - last_end < MARGIN:
             raise TimelineError("carrier %d: event at %d is %d samples after a frame end"
                                 % (carrier, event.sample, event.sample - last_end))
+        if current is not None and event.sample - current[0].first_stamp <= MARGIN:
+            raise TimelineError("carrier %d: event at %d is %d samples after a frame start"
+                                % (carrier, event.sample, event.sample - current[0].first_stamp))
+        # a marker still due holds off the apply of a flush and refuses a commit
+        if due is not None and event.sample <= due:
+            raise TimelineError("carrier %d: event at %d while the marker of sample %d is due"
+                                % (carrier, event.sample, due))
         if event.flush:
             deferred = None
             if current is not None:
                 current[0].status = seq.CUT
                 frames.append(current[0])
                 current = None
-            apply(event, event.sample)
+            apply(event, event.sample, event.sample)
         elif current is not None:
-            if admit.chan_fields(event.cfg) != admit.chan_fields(active):
-                raise TimelineError("carrier %d: a channelizer change at %d inside a frame has no "
-                                    "stated injection sample" % (carrier, event.sample))
             deferred = event
         else:
-            apply(event, event.sample)
+            apply(event, event.sample, event.sample)
 
     def advance(stamp):
         nonlocal next_mark, next_event, latched
@@ -190,18 +203,28 @@ def collect(items, marks, events, carrier=0):
             last_end = stamp
             current = None
             if deferred is not None:
-                apply(deferred, stamp + 1)
+                apply(deferred, stamp + 1, stamp + INJECTION_DELAY)
                 deferred = None
     advance(1 << 62)
-    return frames, ends, applies
+    return frames, ends, applies, markers
 
 
 def run(samples, marks, carrier, events, banks):
     """Collector and SIC of one carrier under host events; flushed frames become Uncertain."""
     samples = np.asarray(samples, dtype=np.int64).reshape(-1, 2)
-    items = channel_items(samples, events, banks)
-    frames, ends, applies = collect(items, marks, events, carrier)
-    timeline = Timeline(carrier, frames, ends, applies=applies)
+
+    # A commit that waits for a frame injects after that frame's end, which the items decide,
+    # so the markers are guessed at the events and corrected until they settle.
+    guess = injections(events)
+    for _ in range(len(events) + 2):
+        items = channel_items(samples, guess, banks)
+        frames, ends, applies, markers = collect(items, marks, events, carrier)
+        if markers == guess:
+            break
+        guess = markers
+    else:
+        raise TimelineError("carrier %d: the injection samples do not settle" % carrier)
+    timeline = Timeline(carrier, frames, ends, applies=applies, injections=markers)
     flushes = [e for e in events if e.flush]
     for frame in frames:
         if frame.bank is None:
