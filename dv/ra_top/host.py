@@ -1017,6 +1017,124 @@ def commit_retune_inside(rng, builds):
     return case
 
 
+# INJECTION SAMPLE
+
+RATE_SHAPES = {9600: dict(slots=2, slot_len=64, rows=8, cols=5),
+               4800: dict(slots=2, slot_len=64, rows=8, cols=5),
+               2400: dict(slots=2, slot_len=48, rows=4, cols=5)}
+
+
+def item_spacing(cfg):
+    """Input samples between the channelizer's items."""
+    return 8 * decimation(cfg.rate)
+
+
+def off_grid(sample, cfg):
+    """The first sample at or after `sample` half an item off the output grid of the frames
+    before, which a restart keeps only at a whole number of items."""
+    step = item_spacing(cfg)
+    return sample + (step // 2 - sample) % step
+
+
+def inject_case(name, rng, builds, rate, where):
+    """A retune of carrier 0 from traffic frame 0's set to another frequency and bank. Traffic
+    frame 1 is dropped as RETUNE and the bursts of frame 2 show the output grid of the restarted
+    channelizer in their info word 1. The commit is accepted
+
+    * inside: in the middle of frame 0,
+    * last: in the last sample interval before frame 0's last stored sample,
+    * after: at the first sample half an item off the grid that is MARGIN input samples or more
+      after frame 0's end,
+    * idle: half an item off the grid in the middle of the gap after frame 0,
+    * flush: in the middle of frame 0, and a FLUSH takes it over while frame 0 is still
+      collected, half an item off the grid.
+
+    The case fails at generation unless frame 2's packets differ between the injection sample
+    that the specification gives and one on the other side of the rule."""
+    gap = 2048
+    fmt = fmt_of(rate, replicas=2, **RATE_SHAPES[rate])
+    cfg = carrier_cfg(fmt, 20000.0, 0)
+    moved = replace(cfg, freq=tx.word_from_frequency(-45000.0) & 0xFFFFFFFF, bank=1)
+    frames = [(cfg, bursts_in(fmt, rng, [(0, 1)]))]
+    frames += [(moved, bursts_in(fmt, rng, [(0, 1)])) for _ in range(2)]
+    plan = Plan(0, frames, required={1: []})
+    if where == "flush":
+        plan.required[0] = []
+    marks = layout([plan], gap)
+    noise_rate = shadow.RATE_CODE[rate]
+
+    # frame 0 as the first set alone collects it
+    before = Program(builds[0])
+    start_program(before, banks_for([cfg, moved]))
+    before.set_carrier(0, 0, cfg)
+    probe = Case(name, synthesize(air_of([plan]), marks, case_length([plan], marks), rng,
+                                  noise_for(noise_rate)), marks, {builds[0]: before})
+    model(probe, {builds[0]: before}, marks)
+    line = probe.lines[0]
+    frame = frame_at(line, marks, 0, cfg)
+    if frame is None or frame.bank is None:
+        raise ScenarioError("traffic frame 0 was not collected")
+    first, end = frame.first_stamp, line.ends[frame.number]
+    middle = ALIGN * ((first + end) // 2 // ALIGN)
+    step = item_spacing(cfg)
+    at = {"inside": middle, "last": end,
+          "after": off_grid(end + timeline.MARGIN, cfg),
+          "idle": off_grid((end + marks[2] + cfg.offset) // 2, cfg),
+          "flush": middle}[where]
+    flush_at = off_grid((middle + end) // 2, cfg) if where == "flush" else None
+    if where in ("inside", "last"):
+        injection = end + timeline.INJECTION_DELAY
+    else:
+        injection = flush_at if where == "flush" else at
+
+    # the other branch: on the grid for the first-sample rule, and for the e + 128 rule two
+    # samples off it, as a restart at the first sample after the frame's end would be
+    if where in ("inside", "last"):
+        other = end + 2 + step * math.ceil(timeline.MARGIN / step)
+    else:
+        other = injection - step // 2
+
+    def program(build, alternative=None):
+        p = Program(build)
+        start_program(p, banks_for([cfg, moved]))
+        p.set_carrier(0, 0, cfg)
+        pending = admit.state_word(p.control, 0, collecting=True) & ~3 | admit.PENDING
+        p.shadow(middle - ALIGN, 0, moved)
+        if where == "flush":
+            p.command(at, 0)
+            p.read(at, carrier_reg(0, STATE), pending, 0)
+            p.command(flush_at, 0, commit=False, flush=True, event_sample=alternative)
+            return p
+        p.command(at, 0, event_sample=alternative)
+        if where in ("inside", "last"):
+            p.read(at, carrier_reg(0, STATE), pending, 0)
+        return p
+
+    programs = {build: program(build) for build in builds}
+    case = finish(name, [plan], marks, programs, rng, gap, noise_rate=noise_rate,
+                  samples=probe.samples)
+    statuses = [f.status for f in case.lines[0].frames]
+    wanted = [seq.RETUNE, seq.CUT if where == "flush" else seq.DONE, seq.RETUNE, seq.DONE]
+    if statuses != wanted:
+        raise ScenarioError("frame statuses %s" % statuses)
+    if case.lines[0].injections[-1][0] != injection:
+        raise ScenarioError("the model injects at %d, not at %d"
+                            % (case.lines[0].injections[-1][0], injection))
+
+    # the case must tell the two branches apart
+    alternative = Case(name, probe.samples, marks, {builds[0]: program(builds[0], other)})
+    model(alternative, alternative.programs, marks)
+    if alternative.lines[0].packets() == case.lines[0].packets():
+        raise ScenarioError("an injection at %d gives the same packets" % other)
+    words = ["%08x against %08x" % (b[2][0], a[2][0])
+             for a, b in zip(alternative.lines[0].packets(), case.lines[0].packets()) if a != b]
+    case.truth.append("# commit before sample %d%s, frame %d from stamp %d to %d, injection "
+                      "sample %d; info word 1 %s at an injection at %d"
+                      % (at, "" if flush_at is None else ", flush before sample %d" % flush_at,
+                         frame.number, first, end, injection, ", ".join(words), other))
+    return case
+
+
 # FLUSH
 
 def flush_case(name, rng, builds, where, probe=None):
@@ -1743,6 +1861,14 @@ CASES = {
     "worst_load_ci": lambda rng, builds: worst_load(rng, builds, "worst_load_ci", 5, 48, 4, 8, 1),
     "sub_saturation": sub_saturation,
     "commit_retune_inside": commit_retune_inside,
+    "inject_inside_4800": lambda rng, builds: inject_case("inject_inside_4800", rng, builds, 4800,
+                                                          "inside"),
+    "inject_inside_2400": lambda rng, builds: inject_case("inject_inside_2400", rng, builds, 2400,
+                                                          "inside"),
+    "inject_last": lambda rng, builds: inject_case("inject_last", rng, builds, 9600, "last"),
+    "inject_after": lambda rng, builds: inject_case("inject_after", rng, builds, 9600, "after"),
+    "inject_idle": lambda rng, builds: inject_case("inject_idle", rng, builds, 4800, "idle"),
+    "inject_flush": lambda rng, builds: inject_case("inject_flush", rng, builds, 9600, "flush"),
 }
 for _seed in range(1, 200):
     CASES["soak_%d" % _seed] = (lambda seed: lambda rng, builds: soak(rng, builds, seed))(_seed)
