@@ -52,16 +52,21 @@ spacing), so the design must not drop one either. The one case below that
 minimum accepts any frame as dropped and checks only what stays certain.
 
 Host events are placed so that their outcome does not depend on cycle timing.
-A commit that changes a channelizer field is made between frames, where the
-apply and the injection sample are both the next input sample, except in
-commit_retune_inside, whose commit comes inside a frame and whose injection
-sample is 128 input samples after that frame's last sample. Other commits
-may come inside a frame and apply at its end. The timeline model refuses an
-event within 32 input samples of a frame boundary. A flush that can meet a
-frame in SIC gives that frame one alternative per step it may end after
-(flushed after 0, 1, .. steps, flushed in its last step, or not flushed at
-all), and the harness keeps the alternatives that agree with every packet
-and register it sees.
+The harness makes an access between two input samples, and the model takes
+an event made before the last stored sample of the frame in collection as
+meeting that frame. A commit then waits for the frame's end, and when it
+changes a channelizer field its injection sample is 128 input samples after
+that last stored sample. A commit made while no frame is in collection
+applies at once, and a flush always does, with the next input sample as the
+injection sample. The collector is done with a frame at most
+66·NUM_CAR + 50 cycles after its last sample, which is under 32 input samples
+at every spacing the cases use, so the model refuses an event within 32
+input samples after a frame's first or last sample, and an event before the
+injection sample of a marker of the carrier that is still due. A flush that
+can meet a frame in SIC gives that frame one alternative per step it may end
+after (flushed after 0, 1, .. steps, flushed in its last step, or not
+flushed at all), and the harness keeps the alternatives that agree with every
+packet and register it sees.
 
 Model tests
 -----------
@@ -78,7 +83,12 @@ The model tests run in ``make test`` with the other model self-checks.
   admitted I_MAX of the worst load.
 * Timeline checks: one commit agrees with the chain model, a commit of
   SIC-only fields loses no frame while a bank change drops one as RETUNE, a
-  commit inside a frame waits for its end, a flush cuts the frame in
+  commit inside a frame waits for its end, a retune inside a frame injects
+  128 input samples after its last stored sample and gives the packets of a
+  commit made at that sample, a retune made before a frame's last stored
+  sample waits for it while one 32 samples after its end does not, an event
+  just after a frame's first sample is refused, a flush that takes over a
+  waiting retune injects at its own sample, a flush cuts the frame in
   collection and offers every step of the frame in SIC, and a disabled
   carrier holds its frame number at zero.
 * Receiver checks on stored frames: a clean lone burst is delivered once,
@@ -167,6 +177,24 @@ commit_retune   both    a commit of frequency and bank during collection; the fr
 _inside                 finishes under the old set, the next one is RETUNE, and the one
                         after it is resolved with the channelizer restarted 128 input
                         samples after the last sample of the frame in collection
+inject_inside   both    a commit of frequency and bank in the middle of a frame at 4,800
+_4800                   sym/s; the frame after the RETUNE frame is resolved with the
+                        channelizer restarted 128 input samples after the last stored
+                        sample of the frame in collection, which keeps the output grid
+                        of the frames before, and its info word 1 shows the grid
+inject_inside   both    the same at 2,400 sym/s
+_2400
+inject_last     both    the same at 9,600 sym/s with the commit made in the last sample
+                        interval before the frame's last stored sample
+inject_after    both    a commit of frequency and bank at 9,600 sym/s 40 input samples
+                        after a frame's last stored sample, half an item off the grid;
+                        the injection sample is the first one after the apply, so the
+                        later frames are on a grid moved by half an item
+inject_idle     both    the same at 4,800 sym/s in the middle of the gap between frames
+inject_flush    both    a commit of frequency and bank in the middle of a frame at 9,600
+                        sym/s, taken over by a FLUSH later in that frame, half an item
+                        off the grid; the frame is CUT and the injection sample is the
+                        first one after the flush
 flush_collect   both    a FLUSH late in a frame's collection; the frame is CUT, the
                         frames before and after are resolved
 flush_sic       both    a FLUSH 40 input samples after a frame's hand-over; the frame
@@ -216,6 +244,15 @@ worst_load_ci   large   four carriers at 9,600 sym/s with N_S = 5, L_S = 48, R·
                         pass decoding; the probe build times every frame in SIC against
                         the bound
 ==============  ======  ================================================================
+
+Each inject case fails at generation unless the model's packets change when
+the injection sample moves to the other side of the rule, onto the grid for
+the cases of the first sample after the apply and two samples off the grid
+for those of the 128-sample rule. The edges of the rule fall on cycles that
+the harness cannot place an access on. The last sample at the collector
+comes after the channelizer's delay, so the cases take the nearest
+placements that the specification decides alone: before the last stored
+sample is accepted, and 32 input samples or more after it.
 
 The peeling chains of the worst-load cases are built so that every pass has
 work. Burst p of a chain sits in slots s and s − 1, and its lower copy
@@ -418,7 +455,9 @@ Open points
   instead of stalling), so dropped_frames checks only that every frame is
   delivered whole or counted.
 * A commit that changes a channelizer field inside a frame injects at the
-  wrong sample. commit_retune_inside fails in both builds and is listed in
+  first sample after the frame's end, not 128 input samples after its last
+  stored sample. commit_retune_inside, inject_inside_4800,
+  inject_inside_2400 and inject_last fail in both builds and are listed in
   dv/known_issues.txt.
 * The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
   results). Seed 9 first drew a frame format whose commit the active bound
