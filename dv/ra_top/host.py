@@ -1088,7 +1088,7 @@ def inject_case(name, rng, builds, rate, where):
         injection = flush_at if where == "flush" else at
 
     # the other branch: on the grid for the first-sample rule, and for the e + 128 rule two
-    # samples off it, as a restart at the first sample after the frame's end would be
+    # samples off it, like a restart soon after the frame's end
     if where in ("inside", "last"):
         other = end + 2 + step * math.ceil(timeline.MARGIN / step)
     else:
