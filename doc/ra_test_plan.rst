@@ -186,6 +186,9 @@ inject_inside   both    the same at 2,400 sym/s
 _2400
 inject_last     both    the same at 9,600 sym/s with the commit made in the last sample
                         interval before the frame's last stored sample
+inject_back     both    the same at 9,600 sym/s with the next frame back to back, so that
+                        it starts between the apply and the injection sample; that frame
+                        is RETUNE and the one after it is on the old grid
 inject_after    both    a commit of frequency and bank at 9,600 sym/s 40 input samples
                         after a frame's last stored sample, half an item off the grid;
                         the injection sample is the first one after the apply, so the
@@ -247,8 +250,8 @@ worst_load_ci   large   four carriers at 9,600 sym/s with N_S = 5, L_S = 48, R·
 
 Each inject case fails at generation unless the model's packets change when
 the injection sample moves to the other side of the rule, onto the grid for
-the cases of the first sample after the apply and two samples off the grid
-for those of the 128-sample rule. The edges of the rule fall on cycles that
+the cases of the first sample after the apply and two input samples after
+the frame's last stored sample for those of the 128-sample rule. The edges of the rule fall on cycles that
 the harness cannot place an access on. The last sample at the collector
 comes after the channelizer's delay, so the cases take the nearest
 placements that the specification decides alone: before the last stored
@@ -457,8 +460,8 @@ Open points
 * A commit that changes a channelizer field inside a frame injects at the
   first sample after the frame's end, not 128 input samples after its last
   stored sample. commit_retune_inside, inject_inside_4800,
-  inject_inside_2400 and inject_last fail in both builds and are listed in
-  dv/known_issues.txt.
+  inject_inside_2400, inject_last and inject_back fail in both builds and
+  are listed in dv/known_issues.txt.
 * The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
   results). Seed 9 first drew a frame format whose commit the active bound
   refuses, and the generator now draws the format again in that case.

@@ -16,7 +16,7 @@ from rdm_model import tx  # noqa: E402
 from rdm_model.fixed import shadow  # noqa: E402
 from rdm_model.fixed.vectors import coefficient_banks  # noqa: E402
 from rdm_model.ra import air, traffic  # noqa: E402
-from rdm_model.ra.fixed import acc, admit, config, out, seq, timeline  # noqa: E402
+from rdm_model.ra.fixed import acc, admit, config, out, receiver, seq, timeline  # noqa: E402
 from rdm_model.ra.fixed.config import replace  # noqa: E402
 from cases import chan_delay, fmt_of  # noqa: E402
 
@@ -1036,12 +1036,27 @@ def off_grid(sample, cfg):
     return sample + (step // 2 - sample) % step
 
 
+def injected_at(case, marks, sample):
+    """Packets of carrier 0 with the model's last marker moved to `sample`."""
+    events = next(iter(case.programs.values())).events[0]
+    taps = coefficient_banks()
+    banks = {e.cfg.bank: taps[e.cfg.rate] for e in events if e.cfg.enable}
+    markers = case.lines[0].injections
+    moved = markers[:-1] + [(sample,) + tuple(markers[-1][1:])]
+    items = timeline.channel_items(case.samples, moved, banks)
+    frames = timeline.collect(items, marks, events)[0]
+    results = [receiver.receive(f.bank, f.cfg, f.number) for f in frames if f.bank is not None]
+    return out.packets(0, [item for result in results for item in result.items])
+
+
 def inject_case(name, rng, builds, rate, where):
     """A retune of carrier 0 from traffic frame 0's set to another frequency and bank. Traffic
     frame 1 is dropped as RETUNE and the bursts of frame 2 show the output grid of the restarted
     channelizer in their info word 1. The commit is accepted
 
     * inside: in the middle of frame 0,
+    * back: the same with frame 1 following frame 0 back to back, so that it starts between
+      the apply and the injection sample,
     * last: in the last sample interval before frame 0's last stored sample,
     * after: at the first sample half an item off the grid that is MARGIN input samples or more
       after frame 0's end,
@@ -1061,6 +1076,8 @@ def inject_case(name, rng, builds, rate, where):
     if where == "flush":
         plan.required[0] = []
     marks = layout([plan], gap)
+    if where == "back":
+        marks[2] = marks[1] + input_frame(cfg)
     noise_rate = shadow.RATE_CODE[rate]
 
     # frame 0 as the first set alone collects it
@@ -1077,40 +1094,33 @@ def inject_case(name, rng, builds, rate, where):
     first, end = frame.first_stamp, line.ends[frame.number]
     middle = ALIGN * ((first + end) // 2 // ALIGN)
     step = item_spacing(cfg)
-    at = {"inside": middle, "last": end,
+    at = {"inside": middle, "back": middle, "last": end,
           "after": off_grid(end + timeline.MARGIN, cfg),
           "idle": off_grid((end + marks[2] + cfg.offset) // 2, cfg),
           "flush": middle}[where]
     flush_at = off_grid((middle + end) // 2, cfg) if where == "flush" else None
-    if where in ("inside", "last"):
+    if where in ("inside", "back", "last"):
         injection = end + timeline.INJECTION_DELAY
     else:
         injection = flush_at if where == "flush" else at
 
-    # the other branch: on the grid for the first-sample rule, and for the e + 128 rule two
-    # samples off it, like a restart soon after the frame's end
-    if where in ("inside", "last"):
-        other = end + 2 + step * math.ceil(timeline.MARGIN / step)
-    else:
-        other = injection - step // 2
+    # the other branch: on the grid for the first-sample rule, and for the e + 128 rule a
+    # restart two samples after the frame's end
+    other = end + 2 if where in ("inside", "back", "last") else injection - step // 2
 
-    def program(build, alternative=None):
+    programs = {}
+    for build in builds:
         p = Program(build)
         start_program(p, banks_for([cfg, moved]))
         p.set_carrier(0, 0, cfg)
         pending = admit.state_word(p.control, 0, collecting=True) & ~3 | admit.PENDING
         p.shadow(middle - ALIGN, 0, moved)
+        p.command(at, 0)
+        if where != "after" and where != "idle":
+            p.read(at, carrier_reg(0, STATE), pending, 0)
         if where == "flush":
-            p.command(at, 0)
-            p.read(at, carrier_reg(0, STATE), pending, 0)
-            p.command(flush_at, 0, commit=False, flush=True, event_sample=alternative)
-            return p
-        p.command(at, 0, event_sample=alternative)
-        if where in ("inside", "last"):
-            p.read(at, carrier_reg(0, STATE), pending, 0)
-        return p
-
-    programs = {build: program(build) for build in builds}
+            p.command(flush_at, 0, commit=False, flush=True)
+        programs[build] = p
     case = finish(name, [plan], marks, programs, rng, gap, noise_rate=noise_rate,
                   samples=probe.samples)
     statuses = [f.status for f in case.lines[0].frames]
@@ -1122,12 +1132,12 @@ def inject_case(name, rng, builds, rate, where):
                             % (case.lines[0].injections[-1][0], injection))
 
     # the case must tell the two branches apart
-    alternative = Case(name, probe.samples, marks, {builds[0]: program(builds[0], other)})
-    model(alternative, alternative.programs, marks)
-    if alternative.lines[0].packets() == case.lines[0].packets():
+    alternative = injected_at(case, marks, other)
+    expected = case.lines[0].packets()
+    if alternative == expected:
         raise ScenarioError("an injection at %d gives the same packets" % other)
     words = ["%08x against %08x" % (b[2][0], a[2][0])
-             for a, b in zip(alternative.lines[0].packets(), case.lines[0].packets()) if a != b]
+             for a, b in zip(alternative, expected) if a != b]
     case.truth.append("# commit before sample %d%s, frame %d from stamp %d to %d, injection "
                       "sample %d; info word 1 %s at an injection at %d"
                       % (at, "" if flush_at is None else ", flush before sample %d" % flush_at,
@@ -1866,6 +1876,7 @@ CASES = {
     "inject_inside_2400": lambda rng, builds: inject_case("inject_inside_2400", rng, builds, 2400,
                                                           "inside"),
     "inject_last": lambda rng, builds: inject_case("inject_last", rng, builds, 9600, "last"),
+    "inject_back": lambda rng, builds: inject_case("inject_back", rng, builds, 9600, "back"),
     "inject_after": lambda rng, builds: inject_case("inject_after", rng, builds, 9600, "after"),
     "inject_idle": lambda rng, builds: inject_case("inject_idle", rng, builds, 4800, "idle"),
     "inject_flush": lambda rng, builds: inject_case("inject_flush", rng, builds, 9600, "flush"),

@@ -9,14 +9,14 @@ RA_HOST_GEN := dv/ra_top/host.py dv/ra_top/cases.py include/rdm_ra_regs.h $(RA_M
 # CI cases and their builds. The small build has one carrier, so cases of several carriers
 # run on the large build alone.
 RA_HOST_CASES_large := apb_rules counters_irq sic_commit retune commit_inside commit_retune_inside \
-                       inject_inside_4800 inject_inside_2400 inject_last inject_after inject_idle \
-                       inject_flush flush_collect flush_sic frame_short header_errors duplicate sink_stall \
-                       saturation sub_saturation isolation_base isolation_touch isolation_stall_base isolation_stall_touch \
+                       inject_inside_4800 inject_inside_2400 inject_last inject_back inject_after \
+                       inject_idle inject_flush flush_collect flush_sic frame_short header_errors duplicate \
+                       sink_stall saturation sub_saturation isolation_base isolation_touch isolation_stall_base isolation_stall_touch \
                        reset_traffic soak_1
 RA_HOST_CASES_small := apb_rules counters_irq sic_commit retune commit_inside commit_retune_inside \
-                       inject_inside_4800 inject_inside_2400 inject_last inject_after inject_idle \
-                       inject_flush flush_collect flush_sic frame_short header_errors duplicate sink_stall \
-                       saturation sub_saturation reset_traffic soak_1
+                       inject_inside_4800 inject_inside_2400 inject_last inject_back inject_after \
+                       inject_idle inject_flush flush_collect flush_sic frame_short header_errors duplicate \
+                       sink_stall saturation sub_saturation reset_traffic soak_1
 # Cases on the probe build (large only): flushes timed on the canceller and the decoder, and
 # the short worst load, whose frames are timed in SIC.
 RA_PROBE_CASES      := flush_can flush_dec worst_load_ci
