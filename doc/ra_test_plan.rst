@@ -57,8 +57,8 @@ an event made before the last stored sample of the frame in collection as
 meeting that frame. A commit then waits for the frame's end, and when it
 changes a channelizer field its injection sample is 128 input samples after
 that last stored sample. A commit made while no frame is in collection
-applies at once, and a flush always does, with the next input sample as the
-injection sample. The collector is done with a frame at most
+applies at once, and so does a flush, which cuts the frame in collection.
+Both inject at the next input sample. The collector is done with a frame at most
 66·NUM_CAR + 50 cycles after its last sample, which is under 32 input samples
 at every spacing the cases use, so the model refuses an event within 32
 input samples after a frame's first or last sample, and an event before the
@@ -251,11 +251,12 @@ worst_load_ci   large   four carriers at 9,600 sym/s with N_S = 5, L_S = 48, R·
 Each inject case fails at generation unless the model's packets change when
 the injection sample moves to the other side of the rule, onto the grid for
 the cases of the first sample after the apply and two input samples after
-the frame's last stored sample for those of the 128-sample rule. The edges of the rule fall on cycles that
-the harness cannot place an access on. The last sample at the collector
-comes after the channelizer's delay, so the cases take the nearest
-placements that the specification decides alone: before the last stored
-sample is accepted, and 32 input samples or more after it.
+the frame's last stored sample for those of the 128-sample rule. The edges
+of the rule fall on cycles that the harness cannot place an access on,
+because the last sample reaches the collector after the channelizer's
+delay. The cases therefore take the nearest placements that the
+specification decides alone: before the last stored sample is accepted, and
+32 input samples or more after it.
 
 The peeling chains of the worst-load cases are built so that every pass has
 work. Burst p of a chain sits in slots s and s − 1, and its lower copy
