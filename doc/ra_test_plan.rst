@@ -458,11 +458,6 @@ Open points
   nothing at the ports holds a frame in SIC (the sink drops whole bursts
   instead of stalling), so dropped_frames checks only that every frame is
   delivered whole or counted.
-* A commit that changes a channelizer field inside a frame injects at the
-  first sample after the frame's end, not 128 input samples after its last
-  stored sample. commit_retune_inside, inject_inside_4800,
-  inject_inside_2400, inject_last and inject_back fail in both builds and
-  are listed in dv/known_issues.txt.
 * The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
   results). Seed 9 first drew a frame format whose commit the active bound
   refuses, and the generator now draws the format again in that case.
