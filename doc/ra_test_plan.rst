@@ -458,6 +458,17 @@ Open points
   nothing at the ports holds a frame in SIC (the sink drops whole bursts
   instead of stalling), so dropped_frames checks only that every frame is
   delivered whole or counted.
+* The injection rule is not pinned at its cycle edges. A commit accepted in
+  the cycle of a frame's last sample at the collector takes the first-sample
+  rule, and one accepted a cycle earlier the 128-sample rule, but the
+  harness places accesses between input samples and the model refuses an
+  event within 32 input samples after a frame's end. inject_last and
+  inject_after are the nearest cases on either side.
+* A flush accepted while the marker of a waiting commit is still due applies
+  only after that marker, and its own marker then comes at the first sample
+  accepted from that apply on. The model refuses such an event, because that
+  sample depends on the cycle in which the due flag falls, and no case
+  reaches it.
 * The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
   results). Seed 9 first drew a frame format whose commit the active bound
   refuses, and the generator now draws the format again in that case.
