@@ -16,6 +16,8 @@ module rdm_ra_fcol_cov
   cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_status == FST_SHORT);
   c_drop_retune :
   cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_status == FST_RETUNE);
+  c_drop_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_status == FST_DROPPED);
 
   // STORAGE
   c_store_saturated :

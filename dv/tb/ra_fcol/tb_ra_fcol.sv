@@ -7,6 +7,7 @@ module tb_ra_fcol;
   localparam int RUN_LIMIT = 4_000_000;  // cycles of one wait before the bench gives up
   localparam int DRAIN_CYCLES = 64;
   localparam int GRID = 8;  // largest item step in input samples
+  localparam int LAG_LIMIT = 24_000;  // samples an item may trail the count, under 2^15
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -539,6 +540,7 @@ module tb_ra_fcol;
     @(negedge clk);
     rst_n = 1'b1;
     quiet_after_reset = 1;
+    since_item = gap_max;
     resets++;
     // First cycle after reset: a mark, a flush and a retune, but no item while ready is low
     force_mark = 1'b1;
@@ -823,16 +825,27 @@ module tb_ra_fcol;
     require(model.saturations >= 100, "saturated samples");
   endtask
 
-  // Stamps cross the 32-bit wrap, and APPLY items are mixed into the stream.
+  // Stamps cross the 32-bit wrap, and APPLY items are mixed into the stream. Carriers 0 and 3
+  // trail the sample count by up to LAG_LIMIT samples, so that about a third of their items have
+  // a 16-bit stamp above the count's low bits. The mark period must exceed that lag, or each start
+  // would be replaced before the items reach it, so the frames are full-size to fill the period.
   task automatic case_wrap();
+    gap_min = 1;
+    gap_max = 2;
+    sample_percent = 100;
     apply_percent = 5;
-    sample_count  = 32'hFFFF_F000;
+    lag_max = LAG_LIMIT;
+    sample_count = 32'hFFFE_0000;
     align_streams(sample_count);
-    enable_all(2, 48, 3);
-    set_mark_period_frames(1, 1);
+    stream_on[1] = 1'b0;
+    stream_on[2] = 1'b0;
+    for (int k = 0; k < NUM_CAR; k++) step[k] = 2;
+    enable_all(16, 128, 3);
+    mark_period = LAG_LIMIT + frame_samples(0) + 1024;
     start_marks();
-    run_frames(8 * NUM_CAR);
+    run_frames(8, 0);
     require(sample_count < 32'h8000_0000, "the stamp wrap");
+    require(model.frames_done >= 10, "frames handed over");
   endtask
 
   // Resets during collection, with a mark, flush and retune in the first cycle after each and an
@@ -878,6 +891,7 @@ module tb_ra_fcol;
       flush_ppm = rng.chance(50) ? rng.range(5, 20) : 0;
       retune_ppm = rng.chance(30) ? 5 : 0;
       mark_period = longest * (rng.chance(20) ? rng.range(40, 99) : rng.range(100, 130)) / 100;
+      lag_max = rng.range(16, mark_period / 2);
       for (int k = 0; k < NUM_CAR; k++) stream_on[k] = rng.chance(90);
       // Banks held for about two frames make DROPPED frames
       if (rng.chance(30)) begin
