@@ -1,8 +1,12 @@
 // Frame collector testbench: items, marks, control and sequencer against the reference model.
-module tb_ra_fcol;
+module tb_ra_fcol #(
+    parameter int NUM_CAR = 4
+);
   import rdm_pkg::*;
   import rdm_ra_pkg::*;
   import tb_ra_fcol_pkg::*;
+
+  localparam int DROP_LATENCY_MAX = 3 * NUM_CAR + 2;
 
   localparam int RUN_LIMIT = 4_000_000;  // cycles of one wait before the bench gives up
   localparam int DRAIN_CYCLES = 64;
@@ -66,7 +70,7 @@ module tb_ra_fcol;
   endclass
 
   tb_rng rng;
-  fcol_model model;
+  fcol_model #(NUM_CAR) model;
   longint cycle = 0;
   int errors = 0;
   int reports = 0;
@@ -714,7 +718,7 @@ module tb_ra_fcol;
     mark_period = frame_samples(0);
     run_frames(4 * NUM_CAR);
     require(model.status_count[FST_SHORT] >= 8, "eight SHORT frames");
-    require(model.frames_done >= 8, "frames handed over around the SHORT ones");
+    require(model.frames_done >= 2 * NUM_CAR, "frames handed over around the SHORT ones");
   endtask
 
   // Flushes in the middle of a frame, at its last sample, at its first sample, right after its
@@ -770,18 +774,19 @@ module tb_ra_fcol;
     retune_ppm = 0;
     set_mark_period_frames(5, 4);
     // Disable and enable again: the number restarts at zero
-    commit(1, make_cfg(2, 48, 3, 0, 1'b0));
+    commit(NUM_CAR - 1, make_cfg(2, 48, 3, 0, 1'b0));
     run_cycles(20_000);
-    require(model.next_number[1] == 0, "a number held at zero while disabled");
-    commit(1, make_cfg(2, 48, 3, 0, 1'b1));
-    run_frames(3, 1);
+    require(model.next_number[NUM_CAR-1] == 0, "a number held at zero while disabled");
+    commit(NUM_CAR - 1, make_cfg(2, 48, 3, 0, 1'b1));
+    run_frames(3, NUM_CAR - 1);
     run_frames(2 * NUM_CAR);
     require(model.status_count[FST_RETUNE] >= 3 * NUM_CAR, "RETUNE after every retune");
     require(hits_retune_first >= 2 * NUM_CAR, "a retune with the first sample");
   endtask
 
   // The offset is longer than the part of the period that the frame leaves free, so every mark
-  // comes during a frame and latches a start past its end.
+  // comes during a frame and latches a start past its end. It stays well short of the period,
+  // because the items trail the marks by up to lag_max samples.
   task automatic case_long_offset();
     int free_part;
     for (int k = 0; k < NUM_CAR; k++) step[k] = 4;
@@ -791,7 +796,7 @@ module tb_ra_fcol;
     for (int k = 0; k < NUM_CAR; k++) begin
       ra_cfg_t value;
       value = active[k];
-      value.offset = OFFSET_W'(mark_period - (k + 1) * step[k]);
+      value.offset = OFFSET_W'(free_part + (k + 1) * frame_samples(k) / 8);
       require(int'(value.offset) > free_part, "an offset longer than the free part");
       commit(k, value);
     end
@@ -825,8 +830,8 @@ module tb_ra_fcol;
     require(model.saturations >= 100, "saturated samples");
   endtask
 
-  // Stamps cross the 32-bit wrap, and APPLY items are mixed into the stream. Carriers 0 and 3
-  // trail the sample count by up to LAG_LIMIT samples, so that about a third of their items have
+  // Stamps cross the 32-bit wrap, and APPLY items are mixed into the stream. The first and last
+  // carriers trail the sample count by up to LAG_LIMIT samples, so that about a third of their items have
   // a 16-bit stamp above the count's low bits. The mark period must exceed that lag, or each start
   // would be replaced before the items reach it, so the frames are full-size to fill the period.
   task automatic case_wrap();
@@ -837,15 +842,14 @@ module tb_ra_fcol;
     lag_max = LAG_LIMIT;
     sample_count = 32'hFFFE_0000;
     align_streams(sample_count);
-    stream_on[1] = 1'b0;
-    stream_on[2] = 1'b0;
+    for (int k = 1; k < NUM_CAR - 1; k++) stream_on[k] = 1'b0;
     for (int k = 0; k < NUM_CAR; k++) step[k] = 2;
     enable_all(16, 128, 3);
     mark_period = LAG_LIMIT + frame_samples(0) + 1024;
     start_marks();
     run_frames(8, 0);
     require(sample_count < 32'h8000_0000, "the stamp wrap");
-    require(model.frames_done >= 10, "frames handed over");
+    require(model.frames_done >= ((NUM_CAR > 1) ? 12 : 6), "frames handed over");
   endtask
 
   // Resets during collection, with a mark, flush and retune in the first cycle after each and an
@@ -893,6 +897,12 @@ module tb_ra_fcol;
       mark_period = longest * (rng.chance(20) ? rng.range(40, 99) : rng.range(100, 130)) / 100;
       lag_max = rng.range(16, mark_period / 2);
       for (int k = 0; k < NUM_CAR; k++) stream_on[k] = rng.chance(90);
+      // Carrier 0 streams and is enabled in every phase, so that every phase has frames
+      stream_on[0] = 1'b1;
+      if (!active[0].enable && !pending[0]) begin
+        pending_set[0] = random_cfg(0, 1'b1);
+        pending[0] = 1'b1;
+      end
       // Banks held for about two frames make DROPPED frames
       if (rng.chance(30)) begin
         hold_min = 2 * geometry_max * RA_SPS * NUM_CAR * gap_max;
@@ -906,7 +916,7 @@ module tb_ra_fcol;
         mark_period = longest;
         hold_max = hold_min + 2000;
       end
-      run_frames(2 * NUM_CAR);
+      run_frames((NUM_CAR > 1) ? 2 * NUM_CAR : 4);
       if (phase == reset_phase) reset_pulse(rng.range(1, 4));
     end
     require(model.frames_done >= phases, "frames handed over");

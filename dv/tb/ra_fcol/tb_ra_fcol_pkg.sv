@@ -3,10 +3,8 @@ package tb_ra_fcol_pkg;
   import rdm_pkg::*;
   import rdm_ra_pkg::*;
 
-  localparam int NUM_CAR = 4;
   localparam int OUT_DELAY = 2;  // start decision to the store port
   localparam int DROP_LATENCY_MIN = 2;
-  localparam int DROP_LATENCY_MAX = 3 * NUM_CAR + 2;
   localparam int NUM_STATUS = 8;
 
   typedef struct packed {
@@ -65,7 +63,11 @@ package tb_ra_fcol_pkg;
     return int'(cfg.num_slots) * int'(cfg.slot_len) * RA_SPS;
   endfunction
 
-  class fcol_model;
+  class fcol_model #(
+      int NUM_CAR = 4
+  );
+    localparam int DROP_LATENCY_MAX = 3 * NUM_CAR + 2;
+
     // INPUTS OF THE CYCLE
     logic                      rst_n;
     logic                      in_valid;
