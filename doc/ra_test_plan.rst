@@ -287,6 +287,108 @@ two_decoded     both    two bursts in slot 1 at δ = −G and +G, the later one 
                         both in that visit
 ==============  ======  ================================================================
 
+Frame collector testbench
+-------------------------
+
+The collector has a testbench of its own, because no traffic at the top-level
+ports reaches its DROPPED frame (see Open points). The bench drives
+``rdm_ra_fcol`` at NUM_CAR = 4 (dv/tb/ra_fcol) and at the small build's
+NUM_CAR = 1 (dv/tb/ra_fcol_small) with the channelizer's item stream, the
+frame marks and sample count, the active sets with their retune and flush
+pulses, and the sequencer's side of the bank hand-over. Its reference model
+(``tb_ra_fcol_pkg``) is written from the specification (Frame collector, and
+Control on commits, flushes, retunes and marks) and takes one step a cycle at
+the unit's ports. The bound checker is on in every run, and the design
+starts from random flop contents.
+
+The model takes these timings from the specification and the unit's design
+note:
+
+* an item presented in cycle t is at the start decision in cycle t + 1, and
+  its write, with its ``store_sat`` and a hand-over it completes, is at the
+  store port in cycle t + 3;
+* a flush or retune of cycle t acts on the decision of that cycle, before
+  the item, and a mark of cycle t is in force for decisions from t + 1 on;
+* a bank counts as held from the decision of its frame's last sample, and a
+  bank returned in cycle t can take a frame decided in t + 1;
+* a drop event leaves 2 to 3·NUM_CAR + 2 cycles after its item or flush.
+
+In every cycle the bench compares each write (carrier, bank, address and
+stored word), ``store_sat``, ``frame.done`` with its bank, number and
+snapshot, ``cfg.collecting`` and ``in.ready`` with the model. Drop events are
+matched in frame order per carrier, with status, number and latency. Apart
+from the model, the bench keeps the sequencer's own view of the banks and
+fails a write to a bank that the sequencer holds and a hand-over of a bank
+that it still holds.
+
+The stimulus follows the rules that the other units keep:
+
+* Each carrier's DATA items lie on a grid of its own step (1 to 8 input
+  samples) and carry random samples, at full scale, within 12 bits or at
+  the rails. Items are at least 17 cycles apart, as the channelizer's FIR
+  jobs are, and 1 to 3 cycles apart only where drop events are few,
+  because that spacing is what bounds their queue. APPLY items are mixed
+  in.
+* The sample count advances at random and waits while a carrier's items
+  trail it by more than a set lag, at most 24,000 samples. Marks fall on
+  the item grid at a set period.
+* A set changes only after a cycle with ``collecting`` low, as control
+  changes it, and a change of a channelizer field comes with a retune
+  pulse.
+* The sequencer takes every hand-over and returns each bank after a random
+  hold, oldest first or, at a set rate, newest first. A case can make it
+  keep a carrier's banks.
+* A reset of 1 to 4 cycles comes in traffic, with a mark, a flush of every
+  carrier and random retunes in the first cycle after it and an item in the
+  second (``in.ready`` is low in the first).
+
+Each named case runs alone on seed 1, and seeds 1 to 4 (1 and 2 at one
+carrier) run the random mix. A case fails when it does not reach the events
+it is written for.
+
+=============  ================================================================
+case           stimulus and what it checks
+=============  ================================================================
+back_to_back   a mark period of exactly one frame, items 1 to 3 cycles apart,
+               banks back within 300 cycles; ten frames started a carrier, the
+               banks alternate
+dropped        carrier 0's banks kept over five frames, so its frames are
+               DROPPED, then returned newest first, so a frame takes the bank
+               that is not preferred, then kept again and returned after up to
+               two frames; three DROPPED frames at least, and frames handed
+               over after them
+short          a mark period one item shorter than a frame (SHORT at the last
+               sample), one input sample longer (no SHORT), half a frame, and
+               one frame again
+flush          flushes in the middle of a frame, with its last sample, with its
+               first sample (the frame is collected) and right after it, at
+               random and between frames
+retune         commits of frequency and bank, retunes with a frame's first
+               sample, at random and on the restart of SHORT frames; a carrier
+               disabled (its number held at zero) and enabled again
+long_offset    offsets longer than the free part of a mark period of 9/8 of a
+               frame; every frame collected and none SHORT (review W1)
+full_bank      one carrier at N_S = 16, L_S = 128, so a frame fills its bank to
+               the last address
+saturation     storage shifts 0, 15 and others with samples at the rails
+wrap           the sample count crosses 2^32, items trail it by up to 24,000
+               samples and full-size frames fill the mark period
+reset          four resets in traffic as above
+seeds 1 to 4   eight phases of random geometry (N_S·L_S up to 128), step,
+               spacing, lag, hold times (a third of the phases keep banks for
+               two frames), mark period (a fifth shorter than a frame),
+               commits, flushes, retunes, APPLY items and one reset
+=============  ================================================================
+
+``make test TESTS="ra_fcol ra_fcol_small"`` makes the 26 runs in both
+simulators, and all 52 results pass. To see that
+the checks can fail, we changed the model in eleven places, one at a time
+(the output latency, the rounding, the bank choice, no DROPPED frame, no CUT
+frame, no SHORT frame, no retune, ``collecting`` without the item term, the
+number of a disabled carrier, marks on a disabled carrier, and the stamp
+extension), and each change failed the case written for it in the
+simulator.
+
 Coverage
 --------
 
@@ -295,11 +397,12 @@ Coverage
 ``ra_small``, apart from the demodulator's sections. The units that the block
 reuses (channelizer, decoder, output unit, RAM wrappers) are measured in the
 demodulator's sections. Every CI run of the top-level cases above takes an
-instrumented harness (``BUILD_cov``), and the runs of the ra_det and ra_can
-testbenches are merged into both sections. The cover points are the cover
-properties of the modules ``dv/coverage/rdm_ra_*_cov.sv``, which the
-instrumented harness binds into the units, and a point passes when a run of
-either build hits it.
+instrumented harness (``BUILD_cov``), and the runs of the ra_det, ra_can,
+ra_fcol and ra_fcol_small testbenches are merged into both sections. The cover
+points are the cover properties of the modules
+``dv/coverage/rdm_ra_*_cov.sv``, which the instrumented harness binds into the
+units and the collector's testbench into the collector, and a point passes
+when a run of either build hits it.
 
 ========  ======================  ======================  ============  =================
 section   lines                   branches                cover points  measured by
@@ -358,8 +461,8 @@ module                   points
                          cancelled before and after its slot's visit in the pass, and a
                          cancellation that marks the slot before or after its own slot or
                          its twin's
-``rdm_ra_fcol_cov``      a frame dropped as CUT, SHORT and RETUNE, a stored sample that
-                         saturates
+``rdm_ra_fcol_cov``      a frame dropped as CUT, SHORT, RETUNE and DROPPED (the last in
+                         the collector's testbench only), a stored sample that saturates
 ``rdm_ra_acc_cov``       each acceptor outcome (OK, CRC, HEADER, DUP)
 ``rdm_ra_can_cov``       a span clipped at the start and at the end of the frame
 ``rdm_ra_admit_cov``     each admission rule refusing an enabled set alone (a field out
@@ -374,14 +477,16 @@ module                   points
                          (its read-modify-write), a retune
 =======================  ==================================================================
 
-Two conditions of the plan have no cover point in simulation. A DROPPED
-frame and a frame waiting in the sequencer both need a frame to stay in SIC
-for longer than the collection of the next one. A slot of 48 symbols lasts
-at least 52,224 cycles at the channelizer's minimum spacing, and only
-decodable bursts make a step long (the largest canceller command takes
-5,751 cycles), so no traffic the model can resolve reaches them (see the
-open point on DROPPED below). The formal job's cover task reaches the waiting
-frame (``cover_waiting`` in formal/rdm_ra_sic_chk.sv). The rule
+A DROPPED frame and a frame waiting in the sequencer both need a frame to
+stay in SIC for longer than the collection of the next one. A slot of 48
+symbols lasts at least 52,224 cycles at the channelizer's minimum spacing,
+and only decodable bursts make a step long (the largest canceller command
+takes 5,751 cycles), so no traffic the model can resolve reaches them at the
+top level (see the open point on DROPPED below). The collector's testbench
+holds the banks from the sequencer's side and reaches DROPPED in its
+``dropped`` case and its random seeds (``c_drop_dropped``). The waiting frame
+has no cover point in simulation, and the formal job's cover task reaches it
+(``cover_waiting`` in formal/rdm_ra_sic_chk.sv). The rule
 N_S·L_S ≤ 2,048 cannot refuse a set alone, because the ranges of N_S and L_S
 already keep the product at or under 2,048, so it has no point either.
 
@@ -409,14 +514,22 @@ Open points
 * The longest frame of ``make ra-worst-load`` left SIC 538,442 cycles after
   its hand-over, 4.9% of its bound of 10,944,512 cycles, with all four
   carriers loaded at once.
-* DROPPED cannot be forced through the ports. The channelizer takes a sample
-  no faster than every 20 cycles with four carriers, so a frame of 16 slots
-  of 128 symbols lasts at least 2,621,440 cycles. At that spacing the
-  longest frame of dropped_frames left SIC 535,526 cycles after its hand-over
-  (``make ra-long``), a fifth of the frame. Smaller frames carry less work, and
-  nothing at the ports holds a frame in SIC (the sink drops whole bursts
-  instead of stalling), so dropped_frames checks only that every frame is
-  delivered whole or counted.
+* DROPPED cannot be forced through the top-level ports. The channelizer
+  takes a sample no faster than every 20 cycles with four carriers, so a
+  frame of 16 slots of 128 symbols lasts at least 2,621,440 cycles. At that
+  spacing the longest frame of dropped_frames left SIC 535,526 cycles after
+  its hand-over (``make ra-long``), a fifth of the frame. Smaller frames
+  carry less work, and nothing at the ports holds a frame in SIC (the sink
+  drops whole bursts instead of stalling), so dropped_frames checks only
+  that every frame is delivered whole or counted. The collector's testbench
+  checks the DROPPED frame at the collector's ports (its drop event, number
+  and bank choice, and the frames after it). No simulation gives control a
+  drop event with status DROPPED (the other statuses reach FRAMES_DROPPED,
+  LAST_FRAME and IRQ_STATUS at the top level), and none has the sequencer
+  hold a frame waiting.
+* The collector's testbench starts too few frames for the frame number to
+  wrap at 2^16, and its items trail the sample count by at most 24,000
+  samples, not the 2^15 that the stamp extension allows.
 * A commit that changes a channelizer field inside a frame injects at the
   wrong sample. commit_retune_inside fails in both builds and is listed in
   dv/known_issues.txt.

@@ -524,6 +524,9 @@ The block runs in the same make targets as the demodulator.
   `ra_top_small`).
 - `make test` runs the detector and canceller testbenches (dv/tb/ra_det,
   dv/tb/ra_can) in both simulators against the bit-exact model's vectors,
+  the frame collector testbench (dv/tb/ra_fcol, and ra_fcol_small at one
+  carrier) against a model of the collector's ports, which is the only
+  simulation that reaches a DROPPED frame,
   the model self-checks, and the top-level cases of dv/ra_top/ in both
   builds: every packet against the bit-exact model
   (dv/model/rdm_model/ra/fixed/) and every burst against the sent bits, with
@@ -600,11 +603,12 @@ this tree.
 
 In `make test` on this tree, 77 of the block's 81 top-level results pass
 bit-exactly against the model and the sent bits, and the close pair and the
-in-frame retune fail in both builds (below). Its 28 bench runs and the
-targets' smoke run pass. On the RTL before the pipelining and the segment
-rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
-pass), the W4 transition and back-to-back frames at the channelizer's
-minimum spacing, which dropped no frame.
+in-frame retune fail in both builds (below). The 28 runs of the detector and
+canceller benches, the 52 results of the collector benches (`make test TESTS="ra_fcol
+ra_fcol_small"`) and the targets' smoke run pass. On the RTL before the
+pipelining and the segment rule, `make ra-long` ran its soak seeds 2 to 41 in
+both builds (80 of 80 pass), the W4 transition and back-to-back frames at the
+channelizer's minimum spacing, which dropped no frame.
 
 `make coverage` gives, for the random-access RTL, 2,675 of 2,724 lines
 (98.2%) and 1,104 of 1,166 branches (94.7%) in the large build, and 2,667 of
