@@ -85,33 +85,35 @@ module tb_ra_fcol #(
   endfunction
 
   // STIMULUS STATE
-  logic    [COUNT_W-1:0] sample_count;
-  logic    [COUNT_W-1:0] next_item                                         [NUM_CAR];
-  int                    step                                              [NUM_CAR];
-  bit                    stream_on                                         [NUM_CAR];
-  int                    gap_min;
-  int                    gap_max;
-  int                    gap_target;
-  int                    since_item;
-  int                    sample_percent;
-  int                    lag_max;
-  int                    apply_percent;
-  int                    data_mode;
-  bit                    marks_on;
-  logic    [COUNT_W-1:0] next_mark;
-  logic    [COUNT_W-1:0] grid_base;
-  int                    mark_period;
-  int                    flush_ppm;
-  int                    retune_ppm;
-  int                    commit_ppm;
-  int                    geometry_max;  // largest N_S·L_S of a random set
-  int                    offset_max;
-  ra_cfg_t               active                                            [NUM_CAR];
-  ra_cfg_t               pending_set                                       [NUM_CAR];
-  bit                    pending                                           [NUM_CAR];
-  bit                    col_prev                                          [NUM_CAR];
-  int                    quiet_after_reset;
-  bit                    force_mark;
+  logic [COUNT_W-1:0] sample_count;
+  logic [COUNT_W-1:0] next_item[NUM_CAR];
+  int step[NUM_CAR];
+  bit stream_on[NUM_CAR];
+  int gap_min;
+  int gap_max;
+  int gap_target;
+  int since_item;
+  int sample_percent;
+  int lag_max;
+  int apply_percent;
+  int data_mode;
+  bit marks_on;
+  logic [COUNT_W-1:0] next_mark;
+  logic [COUNT_W-1:0] grid_base;
+  int mark_period;
+  int flush_ppm;
+  int retune_ppm;
+  int commit_ppm;
+  ra_cfg_t active[NUM_CAR];
+  ra_cfg_t pending_set[NUM_CAR];
+  bit pending[NUM_CAR];
+  bit col_prev[NUM_CAR];
+  int quiet_after_reset;
+  bit force_mark;
+
+  // Random sets: the largest product of N_S and L_S, and offsets in item steps
+  int geometry_max;
+  int offset_max;
 
   // Directed triggers, armed by a case and taken by the driver
   bit arm_flush_last    [NUM_CAR];
@@ -806,7 +808,7 @@ module tb_ra_fcol #(
     require(model.status_count[FST_SHORT] == 0, "no SHORT frame");
   endtask
 
-  // Full-size frames of one carrier: N_S·L_S = 2,048 fills the bank to its last address.
+  // Full-size frames of one carrier: N_S = 16 and L_S = 128 fill the bank to its last address.
   task automatic case_full_bank();
     gap_min = 1;
     gap_max = 2;
