@@ -173,3 +173,8 @@ and 1.
   frame, the collector and SIC never on one bank, no read of the word being
   written, reads only of words written since reset, and every read checked
   against a word-level reference of all banks, with zero outside the frame.
+
+The collector's unit testbench (dv/tb/ra_fcol, and dv/tb/ra_fcol_small at
+one carrier) checks every output in every cycle against a model of the
+collector's ports and is the only simulation that reaches a DROPPED frame
+(random-access test plan, Frame collector testbench).
