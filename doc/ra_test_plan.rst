@@ -354,9 +354,11 @@ back_to_back   a mark period of exactly one frame, items 1 to 3 cycles apart,
                banks alternate
 dropped        carrier 0's banks kept over five frames, so its frames are
                DROPPED, then returned newest first, so a frame takes the bank
-               that is not preferred, then kept again and returned after up to
-               two frames; three DROPPED frames at least, and frames handed
-               over after them
+               that is not preferred, then returned in the cycle of a frame's
+               start decision (the frame is DROPPED) and in the cycle before
+               (it is collected), then kept again and returned after up to two
+               frames; three DROPPED frames at least, and frames handed over
+               after them
 short          a mark period one item shorter than a frame (SHORT at the last
                sample), one input sample longer (no SHORT), half a frame, and
                one frame again
@@ -382,12 +384,12 @@ seeds 1 to 4   eight phases of random geometry (N_S·L_S up to 128), step,
 
 ``make test TESTS="ra_fcol ra_fcol_small"`` makes the 26 runs in both
 simulators, and all 52 results pass. To see that
-the checks can fail, we changed the model in eleven places, one at a time
-(the output latency, the rounding, the bank choice, no DROPPED frame, no CUT
-frame, no SHORT frame, no retune, ``collecting`` without the item term, the
-number of a disabled carrier, marks on a disabled carrier, and the stamp
-extension), and each change failed the case written for it in the
-simulator.
+the checks can fail, we changed the model in twelve places, one at a time
+(the output latency, the rounding, the bank choice, a returned bank serving
+the decision of its own cycle, no DROPPED frame, no CUT frame, no SHORT
+frame, no retune, ``collecting`` without the item term, the number of a
+disabled carrier, marks on a disabled carrier, and the stamp extension), and
+each change failed the case written for it in the simulator.
 
 Coverage
 --------

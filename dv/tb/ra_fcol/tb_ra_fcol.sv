@@ -116,10 +116,14 @@ module tb_ra_fcol #(
   int offset_max;
 
   // Directed triggers, armed by a case and taken by the driver
-  bit arm_flush_last    [NUM_CAR];
-  bit arm_flush_first   [NUM_CAR];
-  bit arm_retune_first  [NUM_CAR];
-  int arm_flush_at      [NUM_CAR];  // address reached in collection, -1 off
+  bit arm_flush_last        [NUM_CAR];
+  bit arm_flush_first       [NUM_CAR];
+  bit arm_retune_first      [NUM_CAR];
+  int arm_flush_at          [NUM_CAR];  // address reached in collection, -1 off
+  bit arm_release_at_start  [NUM_CAR];
+  bit arm_release_before    [NUM_CAR];
+  int hits_release_at_start;
+  int hits_release_before;
   int hits_flush_last;
   int hits_flush_first;
   int hits_retune_first;
@@ -378,6 +382,29 @@ module tb_ra_fcol #(
     return 1'b1;
   endfunction
 
+  function automatic void release_oldest(int c);
+    frame_if.release_bank[c]  = 1'b1;
+    frame_if.release_which[c] = holding[c][0].bank;
+    holding[c].delete(0);
+    releases++;
+  endfunction
+
+  // Whether an item of carrier c presented now, with the given stamp, starts a frame at its
+  // decision in the next cycle. A mark of this cycle is in force there.
+  function automatic bit starts_next(int c, logic [COUNT_W-1:0] stamp);
+    bit                 latched;
+    logic [COUNT_W-1:0] start;
+    if (model.in_frame[c] || (model.stage_valid && int'(model.stage_hdr.ch) == c)) return 1'b0;
+    if (!cfg_if.cfg[c].enable || pending[c]) return 1'b0;
+    latched = model.start_valid[c];
+    start   = model.start[c];
+    if (mark_if.valid) begin
+      latched = 1'b1;
+      start   = mark_if.stamp + COUNT_W'(cfg_if.cfg[c].offset);
+    end
+    return latched && at_or_after(stamp, start);
+  endfunction
+
   task automatic drive_cycle();
     int ready_count;
     int chosen;
@@ -442,6 +469,14 @@ module tb_ra_fcol #(
     // Directed triggers on the item now at the start decision
     for (int k = 0; k < NUM_CAR; k++) begin
       if (in_reset) continue;
+      if (arm_release_at_start[k] && holding[k].size() == 2 && !frame_if.release_bank[k] &&
+          !model.in_frame[k] && model.stage_starts(
+              k
+          ) && cfg_if.cfg[k].enable) begin
+        release_oldest(k);
+        arm_release_at_start[k] = 1'b0;
+        hits_release_at_start++;
+      end
       if (arm_flush_last[k] && model.stage_valid && model.stage_hdr.kind == KIND_DATA &&
           int'(model.stage_hdr.ch) == k && model.in_frame[k] &&
           model.addr[k] == model.length[k] - 1 && !model.stage_starts(
@@ -464,6 +499,8 @@ module tb_ra_fcol #(
       if (arm_flush_at[k] >= 0 && model.in_frame[k] && model.addr[k] >= arm_flush_at[k]) begin
         cfg_if.flush[k] = 1'b1;
         arm_flush_at[k] = -1;
+        arm_release_at_start[k] = 1'b0;
+        arm_release_before[k] = 1'b0;
         hits_flush_mid++;
       end
     end
@@ -494,8 +531,16 @@ module tb_ra_fcol #(
           in_if.hdr.flush = rng.chance(50);
           in_if.hdr.stamp = STAMP_W'(next_item[chosen] - 1);
         end else begin
-          in_if.hdr.kind = KIND_DATA;
+          in_if.hdr.kind  = KIND_DATA;
           in_if.hdr.stamp = STAMP_W'(next_item[chosen]);
+          if (arm_release_before[chosen] && holding[chosen].size() == 2 &&
+              !frame_if.release_bank[chosen] && starts_next(
+                  chosen, next_item[chosen]
+              )) begin
+            release_oldest(chosen);
+            arm_release_before[chosen] = 1'b0;
+            hits_release_before++;
+          end
           in_if.i = sample_value();
           in_if.q = sample_value();
           next_item[chosen] = next_item[chosen] + COUNT_W'(step[chosen]);
@@ -693,8 +738,19 @@ module tb_ra_fcol #(
     run_frames(6, 0);
     newest_first_percent = 0;
 
-    // Held again, then banks back in order after up to two frames each
+    // A bank returned in the cycle of a start decision serves only later cycles, so that frame is
+    // DROPPED, and one returned in the cycle before serves it.
     seq_paused[0] = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      while (holding[0].size() < 2) run_cycles(1);
+      arm_release_at_start[0] = 1'b1;
+      while (arm_release_at_start[0]) run_cycles(1);
+      while (holding[0].size() < 2) run_cycles(1);
+      arm_release_before[0] = 1'b1;
+      while (arm_release_before[0]) run_cycles(1);
+    end
+
+    // Held again, then banks back in order after up to two frames each
     run_frames(4, 0);
     seq_paused[0] = 1'b0;
     hold_max = 2 * frame_samples(0) * gap_max / step[0];
@@ -702,6 +758,8 @@ module tb_ra_fcol #(
     require(model.status_count[FST_DROPPED] >= 3, "three DROPPED frames");
     require(model.dropped_then_done >= 2, "a frame handed over after a DROPPED one");
     require(model.other_bank_taken >= 1, "a frame in the other bank while the preferred is held");
+    require(hits_release_at_start == 3 && hits_release_before == 3,
+            "banks returned with and just before a start");
   endtask
 
   // A mark period one item short of a frame puts the next start on the frame's last sample, and a
@@ -943,6 +1001,8 @@ module tb_ra_fcol #(
     hits_flush_first = 0;
     hits_retune_first = 0;
     hits_flush_mid = 0;
+    hits_release_at_start = 0;
+    hits_release_before = 0;
     flushes_idle = 0;
     quiet_after_reset = 0;
     force_mark = 1'b0;
