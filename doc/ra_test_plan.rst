@@ -532,9 +532,6 @@ Open points
 * The collector's testbench starts too few frames for the frame number to
   wrap at 2^16, and its items trail the sample count by at most 24,000
   samples, not the 2^15 that the stamp extension allows.
-* A commit that changes a channelizer field inside a frame injects at the
-  wrong sample. commit_retune_inside fails in both builds and is listed in
-  dv/known_issues.txt.
 * The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
   results). Seed 9 first drew a frame format whose commit the active bound
   refuses, and the generator now draws the format again in that case.
