@@ -168,6 +168,16 @@ module tb_ra_fcol #(
       fail($sformatf(
            "collecting[%0d] %b, expected %b", k, cfg_if.collecting[k], model.collecting_now(k)));
 
+    // Frame flag and the stamp of the last stored sample, which has no reset value to check
+    for (int k = 0; k < NUM_CAR; k++) begin
+      if (cfg_if.in_collection[k] !== model.in_frame[k])
+        fail($sformatf(
+             "in_collection[%0d] %b, expected %b", k, cfg_if.in_collection[k], model.in_frame[k]));
+      if (model.stored_since_reset[k] && cfg_if.last_stamp[k] !== model.last_stamp[k])
+        fail($sformatf(
+             "last_stamp[%0d] %08h, expected %08h", k, cfg_if.last_stamp[k], model.last_stamp[k]));
+    end
+
     // Store writes
     want = model.write_pipe[0];
     if (wr_if.valid !== want.valid) begin
@@ -584,6 +594,7 @@ module tb_ra_fcol #(
 
   task automatic reset_pulse(int length);
     @(negedge clk);
+    $display("cycle %0d: reset for %0d cycles", cycle, length);
     rst_n = 1'b0;
     for (int k = 0; k < NUM_CAR; k++) pending[k] = 1'b0;
     drive_cycle();
@@ -913,7 +924,7 @@ module tb_ra_fcol #(
   endtask
 
   // Resets during collection, with a mark, flush and retune in the first cycle after each and an
-  // item in the second.
+  // item in the second. The last one meets a sample at its store decision.
   task automatic case_reset();
     enable_all(2, 48, 0);
     set_mark_period_frames(1, 1);
@@ -923,8 +934,16 @@ module tb_ra_fcol #(
       run_cycles(rng.range(1, 2000));
       reset_pulse(rng.range(1, 4));
     end
+
+    // A reset in the cycle in which a sample of a frame in collection is at its decision
+    run_frames(NUM_CAR + 1);
+    do
+      run_cycles(1);
+    while (!(in_if.valid && in_if.hdr.kind == KIND_DATA && model.in_frame[in_if.hdr.ch] &&
+             !(model.stage_valid && model.stage_hdr.ch == in_if.hdr.ch)));
+    reset_pulse(1);
     run_frames(3 * NUM_CAR);
-    require(resets == 4, "four resets");
+    require(resets == 5, "five resets");
   endtask
 
   // RANDOM MIX

@@ -94,18 +94,20 @@ package tb_ra_fcol_pkg;
     longint                    stage_cycle;
 
     // CARRIER STATE
-    bit                        start_valid   [NUM_CAR];
-    logic    [    COUNT_W-1:0] start         [NUM_CAR];
-    bit                        retune_pending[NUM_CAR];
-    bit                        in_frame      [NUM_CAR];
-    bit                        bank          [NUM_CAR];
-    int                        addr          [NUM_CAR];
-    int                        length        [NUM_CAR];
-    logic    [FRAME_NUM_W-1:0] number        [NUM_CAR];
-    ra_cfg_t                   snapshot      [NUM_CAR];
-    logic    [FRAME_NUM_W-1:0] next_number   [NUM_CAR];
-    bit                        held          [NUM_CAR] [2];
-    bit                        last_handed   [NUM_CAR];
+    bit                        start_valid       [NUM_CAR];
+    logic    [    COUNT_W-1:0] start             [NUM_CAR];
+    bit                        retune_pending    [NUM_CAR];
+    bit                        in_frame          [NUM_CAR];
+    bit                        bank              [NUM_CAR];
+    int                        addr              [NUM_CAR];
+    int                        length            [NUM_CAR];
+    logic    [FRAME_NUM_W-1:0] number            [NUM_CAR];
+    ra_cfg_t                   snapshot          [NUM_CAR];
+    logic    [FRAME_NUM_W-1:0] next_number       [NUM_CAR];
+    bit                        held              [NUM_CAR] [2];
+    bit                        last_handed       [NUM_CAR];
+    logic    [    COUNT_W-1:0] last_stamp        [NUM_CAR];
+    bit                        stored_since_reset[NUM_CAR];
 
     // EXPECTED OUTPUTS
     // Index 0 holds the outputs of the current cycle and index OUT_DELAY those decided in it.
@@ -152,6 +154,8 @@ package tb_ra_fcol_pkg;
         held[c][0] = 1'b0;
         held[c][1] = 1'b0;
         last_handed[c] = 1'b1;
+        last_stamp[c] = '0;
+        stored_since_reset[c] = 1'b0;
         dropped_seen[c] = 1'b0;
         drops[c].delete();
       end
@@ -203,6 +207,8 @@ package tb_ra_fcol_pkg;
       w.data = {y_q, y_i};
       w.sat = saturated;
       write_pipe[OUT_DELAY] = w;
+      last_stamp[c] = stage_stamp;
+      stored_since_reset[c] = 1'b1;
       writes++;
       if (saturated) saturations++;
       addr[c]++;
