@@ -180,7 +180,8 @@ def main():
     for ra, names in ((False, args.units), (True, args.ra_units)):
         files = [Path(name) for name in names]
         for missing in [name for name in files if not name.exists()]:
-            problems.append(f"missing unit bench counts {missing}")
+            absent.append((f"{missing.parent.name}/{missing.stem}",
+                           f"missing unit bench counts {missing}"))
         bench_files[ra] = readable([name for name in files if name.exists()], problems)
 
     report = ["Line and branch coverage of the RTL (make coverage)", ""]
