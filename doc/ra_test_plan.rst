@@ -315,7 +315,9 @@ note:
 
 In every cycle the bench compares each write (carrier, bank, address and
 stored word), ``store_sat``, ``frame.done`` with its bank, number and
-snapshot, ``cfg.collecting`` and ``in.ready`` with the model. Drop events are
+snapshot, ``cfg.collecting``, ``cfg.in_collection`` and ``in.ready`` with the
+model, and ``cfg.last_stamp`` once the carrier has stored a sample since
+reset, because it has no reset value. Drop events are
 matched in frame order per carrier, with status, number and latency. Apart
 from the model, the bench keeps the sequencer's own view of the banks and
 fails a write to a bank that the sequencer holds and a hand-over of a bank
@@ -340,7 +342,9 @@ The stimulus follows the rules that the other units keep:
   keep a carrier's banks.
 * A reset of 1 to 4 cycles comes in traffic, with a mark, a flush of every
   carrier and random retunes in the first cycle after it and an item in the
-  second (``in.ready`` is low in the first).
+  second (``in.ready`` is low in the first). One reset in the ``reset`` case
+  falls on the cycle in which a sample of a frame in collection is at its
+  start decision.
 
 Each named case runs alone on seed 1, and seeds 1 to 4 (1 and 2 at one
 carrier) run the random mix. A case fails when it does not reach the events
@@ -375,7 +379,7 @@ full_bank      one carrier at N_S = 16, L_S = 128, so a frame fills its bank to
 saturation     storage shifts 0, 15 and others with samples at the rails
 wrap           the sample count crosses 2^32, items trail it by up to 24,000
                samples and full-size frames fill the mark period
-reset          four resets in traffic as above
+reset          five resets in traffic as above
 seeds 1 to 4   eight phases of random geometry (N_S·L_S up to 128), step,
                spacing, lag, hold times (a third of the phases keep banks for
                two frames), mark period (a fifth shorter than a frame),
@@ -383,12 +387,14 @@ seeds 1 to 4   eight phases of random geometry (N_S·L_S up to 128), step,
 =============  ================================================================
 
 ``make test TESTS="ra_fcol ra_fcol_small"`` makes the 26 runs in both
-simulators, and all 52 results pass. To see that
-the checks can fail, we changed the model in twelve places, one at a time
-(the output latency, the rounding, the bank choice, a returned bank serving
-the decision of its own cycle, no DROPPED frame, no CUT frame, no SHORT
-frame, no retune, ``collecting`` without the item term, the number of a
-disabled carrier, marks on a disabled carrier, and the stamp extension), and
+simulators. 46 of the 52 results pass, and the ``reset`` case of both benches
+and seed 4 fail in both simulators (see Open points). To see that
+the checks can fail, we changed the model in 13 places, one at a time (the
+output latency, the rounding, the bank choice, a returned bank serving the
+decision of its own cycle, no DROPPED frame, no CUT frame, no SHORT frame,
+no retune, ``collecting`` without the item term, the number of a disabled
+carrier, marks on a disabled carrier, the stamp extension and the last
+stamp), and
 each change failed the case written for it in the simulator.
 
 Coverage
@@ -529,6 +535,14 @@ Open points
   drop event with status DROPPED (the other statuses reach FRAMES_DROPPED,
   LAST_FRAME and IRQ_STATUS at the top level), and none has the sequencer
   hold a frame waiting.
+* A reset in the cycle in which a sample of a frame in collection is at its
+  start decision loads the carrier's ``cfg.last_stamp`` with that sample's
+  stamp, though the reset keeps the sample from being stored, and the
+  collector checker's ``a_last_stamp_held`` fails two cycles later. The
+  ``reset`` case of both collector benches and seed 4 fail in both
+  simulators and are listed in dv/known_issues.txt. The other outputs agree
+  with the model, and a commit takes the stamp only after a frame in
+  collection, whose samples load it again.
 * The collector's testbench starts too few frames for the frame number to
   wrap at 2^16, and its items trail the sample count by at most 24,000
   samples, not the 2^15 that the stamp extension allows.
