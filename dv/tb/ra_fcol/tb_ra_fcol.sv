@@ -975,9 +975,15 @@ module tb_ra_fcol #(
       retune_ppm = rng.chance(30) ? 5 : 0;
       mark_period = longest * (rng.chance(20) ? rng.range(40, 99) : rng.range(100, 130)) / 100;
       lag_max = rng.range(16, mark_period / 2);
-      for (int k = 0; k < NUM_CAR; k++) stream_on[k] = rng.chance(90);
+      // A stream that comes back resumes near the count, on its own grid
+      for (int k = 0; k < NUM_CAR; k++) begin
+        bit was_on;
+        was_on = stream_on[k];
+        stream_on[k] = rng.chance(90) || k == 0;
+        if (stream_on[k] && !was_on)
+          next_item[k] = next_item[k] + (sample_count - next_item[k]) / step[k] * step[k];
+      end
       // Carrier 0 streams and is enabled in every phase, so that every phase has frames
-      stream_on[0] = 1'b1;
       if (!active[0].enable && !pending[0]) begin
         pending_set[0] = random_cfg(0, 1'b1);
         pending[0] = 1'b1;
