@@ -317,20 +317,19 @@ In every cycle the bench compares each write (carrier, bank, address and
 stored word), ``store_sat``, ``frame.done`` with its bank, number and
 snapshot, ``cfg.collecting``, ``cfg.in_collection`` and ``in.ready`` with the
 model, and ``cfg.last_stamp`` once the carrier has stored a sample since
-reset, because it has no reset value. Drop events are
-matched in frame order per carrier, with status, number and latency. Apart
-from the model, the bench keeps the sequencer's own view of the banks and
-fails a write to a bank that the sequencer holds and a hand-over of a bank
-that it still holds.
+reset, because no reset value is given for it. Drop events are matched in
+frame order per carrier, with status, number and latency. Apart from the
+model, the bench keeps the sequencer's own view of the banks and fails a write
+to a bank that the sequencer holds and a hand-over of a bank that it still
+holds.
 
 The stimulus follows the rules that the other units keep:
 
-* Each carrier's DATA items lie on a grid of its own step (1 to 8 input
-  samples) and carry random samples, at full scale, within 12 bits or at
-  the rails. Items are at least 17 cycles apart, as the channelizer's FIR
-  jobs are, and 1 to 3 cycles apart only where drop events are few,
-  because that spacing is what bounds their queue. APPLY items are mixed
-  in.
+* Each carrier's DATA items lie on a grid of its own step (1, 2 or 4 input
+  samples) and carry random samples, at full scale, within 12 bits or at the
+  rails. Items are at least 17 cycles apart, as the channelizer's FIR jobs
+  are, and 1 to 3 cycles apart only where drop events are few, because that
+  spacing is what bounds their queue. APPLY items are mixed in.
 * The sample count advances at random and waits while a carrier's items
   trail it by more than a set lag, at most 24,000 samples. Marks fall on
   the item grid at a set period.
@@ -382,20 +381,20 @@ wrap           the sample count crosses 2^32, items trail it by up to 24,000
 reset          five resets in traffic as above
 seeds 1 to 4   eight phases of random geometry (N_S·L_S up to 128), step,
                spacing, lag, hold times (a third of the phases keep banks for
-               two frames), mark period (a fifth shorter than a frame),
+               two frames), mark period (in a fifth of the phases shorter
+               than the longest frame),
                commits, flushes, retunes, APPLY items and one reset
 =============  ================================================================
 
 ``make test TESTS="ra_fcol ra_fcol_small"`` makes the 26 runs in both
 simulators. 46 of the 52 results pass, and the ``reset`` case of both benches
-and seed 4 fail in both simulators (see Open points). To see that
-the checks can fail, we changed the model in 13 places, one at a time (the
-output latency, the rounding, the bank choice, a returned bank serving the
-decision of its own cycle, no DROPPED frame, no CUT frame, no SHORT frame,
-no retune, ``collecting`` without the item term, the number of a disabled
-carrier, marks on a disabled carrier, the stamp extension and the last
-stamp), and
-each change failed the case written for it in the simulator.
+and seed 4 fail in both simulators (see Open points). To see that the checks
+can fail, we changed the model in 13 places, one at a time (the output
+latency, the rounding, the bank choice, a returned bank serving the decision
+of its own cycle, no DROPPED frame, no CUT frame, no SHORT frame, no retune,
+``collecting`` without the item term, the number of a disabled carrier, marks
+on a disabled carrier, the stamp extension and the last stamp), and each
+change failed the case written for it in the simulator.
 
 Coverage
 --------
