@@ -424,6 +424,21 @@ lines and of branches in each section. The figures were taken with
 close pair (a known issue) stops at generation and writes no counts, so it is
 listed in dv/known_issues.txt for coverage too.
 
+The collector's benches were measured with ``make coverage
+COV_SECTIONS=ra_large`` on the RTL before the collector's last-stamp output
+(``cfg.last_stamp``), whose harness that run had built. The top-level cases
+and the detector and canceller benches take 190 of the collector's 191 lines
+and 73 of its 74 branches, without a DROPPED frame. The one line and branch
+that they miss is not DROPPED's (the ``dropped`` case does not take it), so
+line and branch coverage cannot show whether DROPPED was reached, and only the
+cover point ``c_drop_dropped`` does. The collector benches add the point and
+the last line and branch, two drop events of one carrier in one cycle (a SHORT
+frame whose restart is a RETUNE frame, met once in the ``retune`` case). The
+section then counts 2,676 of 2,724 lines (98.2%) and 1,105 of 1,166 branches
+(94.8%), against 2,675 and 1,104 without them, and 46 of its 47 cover points.
+On the merged tree the collector benches alone take all 194 lines and 76
+branches of the collector. The small section was not measured again.
+
 The front end's table of interpolation weights is left out of the line
 figures (dv/coverage/exclusions.txt), because the simulator counts the calls
 of a table function but never its case items. Nothing else is excluded. The
@@ -439,8 +454,7 @@ lines and branches that stay missed fall in these groups.
   passes a carrier, and no second carrier's step can delay a frame's first
   turn, so a flush between steps and FLUSHED with no pass are met in the
   large build only.
-* The waiting frame and the DROPPED frame of the sequencer and the collector
-  (see below).
+* The waiting frame of the sequencer (see below).
 * Handshakes that never wait. The sequencer asks the detector, demodulator
   and canceller only when they are idle, and the decoder and the canceller's
   front end always take a request when it comes, so the not-ready side of
@@ -452,8 +466,7 @@ lines and branches that stay missed fall in these groups.
   the regeneration's source, a subtraction that saturates, the demodulator's
   soft symbols saturating, a zero correlation sum at a candidate (an
   eligible position has a nonzero sum), a fine timing below the frame start,
-  two drop events of one carrier in one cycle, more decoder items than the
-  payload register holds, the gain track's segment index at its last
+  more decoder items than the payload register holds, the gain track's segment index at its last
   register, and a frame count reaching 255.
 
 The cover modules hold these points.

@@ -615,7 +615,12 @@ spacing, which dropped no frame.
 2,724 lines (97.9%) and 1,092 of 1,166 branches (93.7%) in the small one.
 Every one of the block's 46 cover points is hit in at least one build (45 in
 the large, 43 in the small). The points missed in one build need a second
-carrier, or a carrier number above the small build's one.
+carrier, or a carrier number above the small build's one. The collector
+benches add one line and one branch of the collector, two drop events of one
+carrier in one cycle, and a 47th cover point, a DROPPED frame: `make coverage
+COV_SECTIONS=ra_large` with them, on the RTL before the collector's last-stamp
+output, gives 2,676 of 2,724 lines (98.2%), 1,105 of 1,166 branches (94.8%)
+and 46 of the 47 points in the large build.
 
 `make formal` proves all 11 properties of the random-access job unbounded
 and reaches its six cover points. `make synth-ra` on this tree gives 330,939
