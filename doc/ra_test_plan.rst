@@ -426,18 +426,19 @@ listed in dv/known_issues.txt for coverage too.
 
 The collector's benches were measured with ``make coverage
 COV_SECTIONS=ra_large`` on the RTL before the collector's last-stamp output
-(``cfg.last_stamp``), whose harness that run had built. The top-level cases
-and the detector and canceller benches take 190 of the collector's 191 lines
-and 73 of its 74 branches, without a DROPPED frame. The one line and branch
-that they miss is not DROPPED's (the ``dropped`` case does not take it), so
-line and branch coverage cannot show whether DROPPED was reached, and only the
-cover point ``c_drop_dropped`` does. The collector benches add the point and
-the last line and branch, two drop events of one carrier in one cycle (a SHORT
-frame whose restart is a RETUNE frame, met once in the ``retune`` case). The
-section then counts 2,676 of 2,724 lines (98.2%) and 1,105 of 1,166 branches
-(94.8%), against 2,675 and 1,104 without them, and 46 of its 47 cover points.
-On the merged tree the collector benches alone take all 194 lines and 76
-branches of the collector. The small section was not measured again.
+(``cfg.last_stamp``), because the run's harness was built before it. The
+top-level cases and the detector and canceller benches take 190 of the
+collector's 191 lines and 73 of its 74 branches, without a DROPPED frame. The
+one line and branch that they miss is not DROPPED's (the ``dropped`` case does
+not take it), so line and branch coverage cannot show whether DROPPED was
+reached, and only the cover point ``c_drop_dropped`` does. The collector
+benches add the point and the last line and branch, two drop events of one
+carrier in one cycle (a SHORT frame whose restart is a RETUNE frame, met once
+in the ``retune`` case). The section then counts 2,676 of 2,724 lines (98.2%)
+and 1,105 of 1,166 branches (94.8%), against 2,675 and 1,104 without them, and
+46 of its 47 cover points. On the merged tree the collector benches alone take
+all 194 lines and 76 branches of the collector. The small section was not
+measured again.
 
 The front end's table of interpolation weights is left out of the line
 figures (dv/coverage/exclusions.txt), because the simulator counts the calls
