@@ -530,6 +530,9 @@ The block runs in the same make targets as the demodulator.
   `ra_top_small`).
 - `make test` runs the detector and canceller testbenches (dv/tb/ra_det,
   dv/tb/ra_can) in both simulators against the bit-exact model's vectors,
+  the frame collector testbench (dv/tb/ra_fcol, and ra_fcol_small at one
+  carrier) against a model of the collector's ports, which is the only
+  simulation that reaches a DROPPED frame,
   the model self-checks, and the top-level cases of dv/ra_top/ in both
   builds: every packet against the bit-exact model
   (dv/model/rdm_model/ra/fixed/) and every burst against the sent bits, with
@@ -606,18 +609,25 @@ this tree.
 
 In `make test` on this tree, 79 of the block's 81 top-level results pass
 bit-exactly against the model and the sent bits, and the close pair fails in
-both builds (below). Its 28 bench runs and the
-targets' smoke run pass. On the RTL before the pipelining and the segment
+both builds (below). The 28 runs of the detector and canceller benches and
+the targets' smoke run pass, and 46 of the 52 results of the collector
+benches (`make test TESTS="ra_fcol ra_fcol_small"`), whose failures are listed
+below. On the RTL before the pipelining and the segment
 rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
-pass), the W4 transition and back-to-back frames at the channelizer's
-minimum spacing, which dropped no frame.
+pass), the W4 transition and back-to-back frames at the channelizer's minimum
+spacing, which dropped no frame.
 
 `make coverage` gives, for the random-access RTL, 2,675 of 2,724 lines
 (98.2%) and 1,104 of 1,166 branches (94.7%) in the large build, and 2,667 of
 2,724 lines (97.9%) and 1,092 of 1,166 branches (93.7%) in the small one.
 Every one of the block's 46 cover points is hit in at least one build (45 in
 the large, 43 in the small). The points missed in one build need a second
-carrier, or a carrier number above the small build's one.
+carrier, or a carrier number above the small build's one. The collector
+benches add one line and one branch of the collector, two drop events of one
+carrier in one cycle, and a 47th cover point, a DROPPED frame: `make coverage
+COV_SECTIONS=ra_large` with them, on the RTL before the collector's last-stamp
+output, gives 2,676 of 2,724 lines (98.2%), 1,105 of 1,166 branches (94.8%)
+and 46 of the 47 points in the large build.
 
 `make formal` proves all 11 properties of the random-access job unbounded
 and reaches its six cover points. `make synth-ra` on this tree gives 330,939
@@ -639,6 +649,11 @@ that meet the clock in synthesis are laid out (see Layout).
 
 ### Known issues of the random-access demodulator
 
+- A reset in the cycle in which a sample of a frame in collection is at its
+  start decision loads the collector's last stamp of that carrier, though
+  nothing is stored, and the collector checker fails. The `reset` case of
+  both collector benches and seed 4 of the larger one fail in both
+  simulators.
 - The cancellation residual under fading misses −15 dB: −11.6 dB on the
   design (`make ra-target-residual`) and −11.7 dB in floating point (run
   M2). The payload part alone is −20.4 dB. The loss is over the sync word,
