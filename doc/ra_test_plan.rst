@@ -428,8 +428,7 @@ seeds 1 to 4   eight phases of random geometry (N_S·L_S up to 128), step,
 =============  ================================================================
 
 ``make test TESTS="ra_fcol ra_fcol_small"`` makes the 26 runs in both
-simulators. 46 of the 52 results pass, and the ``reset`` case of both benches
-and seed 4 fail in both simulators (see Open points). To see that the checks
+simulators, and all 52 results pass. To see that the checks
 can fail, we changed the model in 13 places, one at a time (the output
 latency, the rounding, the bank choice, a returned bank serving the decision
 of its own cycle, no DROPPED frame, no CUT frame, no SHORT frame, no retune,
@@ -589,14 +588,6 @@ Open points
   drop event with status DROPPED (the other statuses reach FRAMES_DROPPED,
   LAST_FRAME and IRQ_STATUS at the top level), and none has the sequencer
   hold a frame waiting.
-* A reset in the cycle in which a sample of a frame in collection is at its
-  start decision loads the carrier's ``cfg.last_stamp`` with that sample's
-  stamp, though the reset keeps the sample from being stored, and the
-  collector checker's ``a_last_stamp_held`` fails two cycles later. The
-  ``reset`` case of both collector benches and seed 4 fail in both
-  simulators and are listed in dv/known_issues.txt. The other outputs agree
-  with the model, and a commit takes the stamp only after a frame in
-  collection, whose samples load it again.
 * The collector's testbench starts too few frames for the frame number to
   wrap at 2^16, and its items trail the sample count by at most 24,000
   samples, not the 2^15 that the stamp extension allows.

@@ -39,7 +39,7 @@ set that the snapshot takes.
 
 Control also gets the flag alone (``cfg.in_collection[c]``) and the 32-bit
 stamp of the carrier's last stored sample (``cfg.last_stamp[c]``), which is
-loaded at every write request of the carrier. A commit that saw a frame in
+loaded at every write request of the carrier outside reset. A commit that saw a frame in
 collection injects its marker from that stamp.
 
 Per-carrier state

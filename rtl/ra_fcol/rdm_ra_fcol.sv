@@ -220,8 +220,10 @@ module rdm_ra_fcol #(
     end
 
     // LAST STORED SAMPLE
+    // The load follows the write request, which reset suppresses, so a sample at its start
+    // decision in a reset cycle never reaches the stamp.
     always_ff @(posedge clk) begin
-      if (go || keep) begin
+      if (rst_n && (go || keep)) begin
         last_stamp <= s1_stamp;
       end
     end

@@ -610,9 +610,9 @@ this tree.
 In `make test` on this tree, 79 of the block's 81 top-level results pass
 bit-exactly against the model and the sent bits, and the close pair fails in
 both builds (below). The 28 runs of the detector and canceller benches and
-the targets' smoke run pass, and 46 of the 52 results of the collector
-benches (`make test TESTS="ra_fcol ra_fcol_small"`), whose failures are listed
-below. On the RTL before the pipelining and the segment
+the targets' smoke run pass, and so do the 52 results of the collector
+benches (`make test TESTS="ra_fcol ra_fcol_small"`). On the RTL before the
+pipelining and the segment
 rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
 pass), the W4 transition and back-to-back frames at the channelizer's minimum
 spacing, which dropped no frame.
@@ -649,11 +649,6 @@ that meet the clock in synthesis are laid out (see Layout).
 
 ### Known issues of the random-access demodulator
 
-- A reset in the cycle in which a sample of a frame in collection is at its
-  start decision loads the collector's last stamp of that carrier, though
-  nothing is stored, and the collector checker fails. The `reset` case of
-  both collector benches and seed 4 of the larger one fail in both
-  simulators.
 - The cancellation residual under fading misses −15 dB: −11.6 dB on the
   design (`make ra-target-residual`) and −11.7 dB in floating point (run
   M2). The payload part alone is −20.4 dB. The loss is over the sync word,
