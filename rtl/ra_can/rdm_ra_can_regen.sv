@@ -85,11 +85,20 @@ module rdm_ra_can_regen
   logic         [   WIDE_W-1:0] first_offset;
   logic         [PULSE_IDX_W:0] pulse_index;
   logic         [   TURN_W-1:0] relative;  // 16·n - rho modulo 2^22
+  logic         [    POS_W-1:0] rho_q;
+  logic signed  [   FREQ_W-1:0] freq_q;
 
   assign lo_raw = ($signed(WIDE_W'(tau)) - $signed(WIDE_W'(HALF_SPAN - 15))) >>> 4;
   assign hi_raw = (WIDE_W'(tau) + (WIDE_W'(burst_len) - WIDE_W'(1)) * WIDE_W'(64) + WIDE_W'(256)) >>> 4;
-  assign relative = (TURN_W'(span_lo) << 4) - TURN_W'(rho);
+  assign relative = (TURN_W'(span_lo) << 4) - TURN_W'(rho_q);
   assign first_offset = (WIDE_W'(span_lo) << 4) - WIDE_W'(tau) + WIDE_W'(256);
+
+  // The parent holds the frequency and the zero phase through a whole copy, so they are taken
+  // through flops of their own and the phase multiplier starts from registers.
+  always_ff @(posedge clk) begin
+    rho_q  <= rho;
+    freq_q <= freq;
+  end
 
   // SCHEDULE
   assign need_c = k_max + K_W'(1) < K_W'(burst_len);
@@ -143,7 +152,7 @@ module rdm_ra_can_regen
         coef_d     <= '0;
         coef_done  <= 1'b0;
         fill_done  <= 1'b0;
-        phase      <= TURN_W'(freq) * TURN_W'(relative);
+        phase      <= TURN_W'(freq_q) * TURN_W'(relative);
       end
       RG_LOAD: begin
         if (!coef_done) begin
@@ -172,7 +181,7 @@ module rdm_ra_can_regen
         if (issue) begin
           sample <= sample + FS_ADDR_W'(1);
           ph     <= ph + 6'd16;
-          phase  <= phase + (TURN_W'(freq) << 4);
+          phase  <= phase + (TURN_W'(freq_q) << 4);
           if (shift_after && !last_sample) begin
             for (int d = TAPS - 1; d > 0; d--) begin
               win_re[d] <= win_re[d-1];

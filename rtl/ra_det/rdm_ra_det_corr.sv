@@ -199,6 +199,7 @@ module rdm_ra_det_corr
   logic        [   C_W-1:0] e1_abs_im;
   logic        [   C_W-1:0] e2_greater;
   logic        [   C_W-1:0] e2_lesser;
+  logic        [       7:0] threshold_q;
   logic        [PROD_W-1:0] e2_bound_low;  // threshold in two halves, for timing
   logic        [PROD_W-1:0] e2_bound_high;
   logic        [PROD_W-1:0] e3_bound;
@@ -218,6 +219,12 @@ module rdm_ra_det_corr
     end
   end
 
+  // The threshold is held for a whole visit, so it is taken through a flop of its own and the bound
+  // multipliers start from a register, wherever the detector's setting register is placed.
+  always_ff @(posedge clk) begin
+    threshold_q <= threshold;
+  end
+
   always_ff @(posedge clk) begin
     e1_index  <= serial_index;
     e1_re     <= res_re[serial_lane];
@@ -232,8 +239,8 @@ module rdm_ra_det_corr
     e2_total      <= e1_total;
     e2_greater    <= (e1_abs_re >= e1_abs_im) ? e1_abs_re : e1_abs_im;
     e2_lesser     <= (e1_abs_re >= e1_abs_im) ? e1_abs_im : e1_abs_re;
-    e2_bound_low  <= PROD_W'(threshold[3:0]) * PROD_W'(e1_total);
-    e2_bound_high <= PROD_W'(threshold[7:4]) * PROD_W'(e1_total);
+    e2_bound_low  <= PROD_W'(threshold_q[3:0]) * PROD_W'(e1_total);
+    e2_bound_high <= PROD_W'(threshold_q[7:4]) * PROD_W'(e1_total);
 
     e3_index <= e2_index;
     e3_re    <= e2_re;
