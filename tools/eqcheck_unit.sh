@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: eqcheck_unit.sh FOLDER TOP NETLIST STAGES "PARAMS" "LIBS" SOURCES...
+# Usage: [EQ_BOXES="MODULES"] eqcheck_unit.sh FOLDER TOP NETLIST STAGES "PARAMS" "LIBS" SOURCES...
 # Settings of one unit, where it needs its own, are in eq/TOP.yaml beside this script.
 # Proves NETLIST equal to the RTL of TOP. The checker refuses inputs in its own folder and paths
 # through links, so the inputs are copied one folder below FOLDER and the run starts in its real path.
@@ -23,8 +23,22 @@ for param in $params; do
   param_args+=("-G$param")
 done
 
-gatesyn ref --top "$top" "${param_args[@]}" "${lib_args[@]}" -o "$folder/in/ref.v" \
+box_args=()
+for box in ${EQ_BOXES:-}; do
+  box_args+=(--blackbox "$box")
+done
+
+gatesyn ref --top "$top" "${param_args[@]}" "${lib_args[@]}" "${box_args[@]}" -o "$folder/in/ref.v" \
   --findings "$folder/in/ref.findings" "$@"
+
+# A parent laid out with its sub-modules as black boxes has their pins as ports. The reference
+# gets the same ports from the same step as the netlist did.
+if [ -n "${EQ_BOXES:-}" ]; then
+  mv "$folder/in/ref.v" "$folder/in/boxed_ref.v"
+  EVERT_TOP="$top" EVERT_CELLS="$EQ_BOXES" EVERT_IN="$folder/in/boxed_ref.v" \
+    EVERT_BOXES="$folder/in/ref.v.boxes" EVERT_OUT="$folder/in/ref.v" EVERT_LIBS="$libs" \
+    EVERT_CLOCK=clk yosys -q -c "$(dirname "$(readlink -f "$0")")/../syn/evert.tcl"
+fi
 
 # golden_x stays free, so an x in the reference gives the netlist no freedom. Both designs start
 # from the reset, because synthesis may recode a state machine into codes that the RTL never holds

@@ -49,6 +49,12 @@ set params {}
 foreach param $::env(SYNTH_PARAMS) {
   lappend params -parameter $param
 }
+# Sub-modules laid out on their own stay instances of black boxes.
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach box $::env(SYNTH_BLACKBOXES) {
+    lappend params -blackbox $box
+  }
+}
 read_rtl -top $top {*}$params {*}$files
 link_design $top
 read_sdc $::env(SYNTH_SDC)
@@ -56,6 +62,11 @@ read_sdc $::env(SYNTH_SDC)
 # The stages folder guides the equivalence checker from the RTL to this netlist.
 synthesize -effort medium -stages $out/stages
 write_netlist $out/$top.v
+
+# The ports of the black boxes, for the step that turns them into ports of this netlist
+if {[info exists ::env(SYNTH_BLACKBOXES)] && $::env(SYNTH_BLACKBOXES) ne ""} {
+  write_reference $out/reference.v
+}
 
 # REPORTS
 report_cell_usage > $out/cells.rpt

@@ -23,9 +23,9 @@ elab_run = gatesyn lint --top $(1) $(addprefix -G,$(2)) --rules chip --no-latche
            $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix -f ,$(3))
 
 # SYNTHESIS
-# $(1) top, $(2) parameters, $(3) file lists, $(4) SDC, $(5) output folder
+# $(1) top, $(2) parameters, $(3) file lists, $(4) SDC, $(5) output folder, $(6) black boxes
 synth_run = SYNTH_TOP='$(1)' SYNTH_PARAMS='$(2)' SYNTH_FILE_LISTS='$(3)' SYNTH_SDC='$(4)' \
-            SYNTH_OUT='$(abspath $(5))' SYNTH_THREADS='$(JOBS)' \
+            SYNTH_OUT='$(abspath $(5))' SYNTH_THREADS='$(JOBS)' SYNTH_BLACKBOXES='$(6)' \
             SYNTH_STDCELL_LIB='$(STDCELL_SLOW)' SYNTH_DONT_USE='$(DONT_USE_CELLS)' \
             SYNTH_MACRO_LIBS='$(SRAM_SLOW_LIBS)' SYNTH_TECH_LEF='$(TECH_LEF)' \
             SYNTH_STDCELL_LEF='$(STDCELL_LEF)' SYNTH_MACRO_LEFS='$(SRAM_LEFS)' \
@@ -38,6 +38,6 @@ PNR_VERSION = laypnr -version
 
 # EQUIVALENCE
 # $(1) folder, $(2) top, $(3) netlist, $(4) synthesis stages, $(5) parameters, $(6) Liberty files,
-# $(7) sources
-eq_run     = tools/eqcheck_unit.sh $(1) $(2) $(3) $(4) '$(5)' '$(6)' $(7)
+# $(7) sources, $(8) black boxes
+eq_run     = EQ_BOXES='$(8)' tools/eqcheck_unit.sh $(1) $(2) $(3) $(4) '$(5)' '$(6)' $(7)
 EQ_VERSION = eqcheck --version
