@@ -13,7 +13,13 @@
 # two-port 1024x32 macros at four carriers.
 
 PNR_UNITS      ?= ddet dec frm tim pwr out chan ctrl
-PNR_RA_UNITS   ?= ra_fcol ra_fbuf ra_seq ra_det ra_dem ra_acc ra_can ra_ctrl ra_chan ra_dec ra_out
+PNR_RA_UNITS   ?= ra_fcol ra_fbuf ra_seq ra_det ra_dem ra_acc ra_can ra_ctrl ra_chan ra_dec ra_out \
+                  $(PNR_RA_DET_PARTS) $(PNR_RA_CAN_PARTS)
+PNR_RA_DET_PARTS := ra_det_mf ra_det_corr ra_det_pick ra_det_fine
+PNR_RA_CAN_PARTS := ra_can_sym ra_front ra_can_est ra_can_track ra_can_regen ra_can_rot
+pnr_boxes_ra_det := rdm_ra_det_mf rdm_ra_det_corr rdm_ra_det_pick rdm_ra_det_fine
+pnr_boxes_ra_can := rdm_ra_can_sym rdm_ra_front rdm_ra_can_est rdm_ra_can_track rdm_ra_can_regen
+pnr_boxes_ra_can_regen := rdm_ra_can_rot
 PNR_ALL_UNITS   = $(PNR_UNITS) $(PNR_RA_UNITS)
 PNR_DIR        := $(BUILD)/pnr
 PNR_CORES      ?= 2
@@ -35,6 +41,7 @@ pnr_params_ra_det  :=
 pnr_params_ra_dem  :=
 pnr_params_ra_acc  := $(pnr_ra_car)
 pnr_params_ra_can  :=
+$(foreach p,$(PNR_RA_DET_PARTS) $(PNR_RA_CAN_PARTS),$(eval pnr_params_$(p) :=))
 pnr_params_ra_ctrl := $(RA_PARAMS_large)
 pnr_params_ra_chan := $(pnr_ra_ch)
 pnr_params_ra_dec  := $(pnr_ra_ch)
@@ -52,12 +59,21 @@ pnr_rtl_ra_chan := $(call unit_f,chan)
 pnr_rtl_ra_dec  := $(call unit_f,dec)
 pnr_rtl_ra_out  := $(call unit_f,out)
 pnr_rtl_ra_can  := $(PNR_RA_SHARED) rtl/ra_dem/rdm_ra_front.sv $(call unit_f,ra_can)
+$(foreach p,$(PNR_RA_DET_PARTS),$(eval pnr_rtl_$(p) := $(PNR_RA_SHARED) $(call unit_f,ra_det)))
+$(foreach p,$(PNR_RA_CAN_PARTS),$(eval pnr_rtl_$(p) := $(pnr_rtl_ra_can)))
 pnr_top          = $(or $(pnr_top_$(1)),rdm_$(1)_wrap)
 pnr_rtl          = $(or $(pnr_rtl_$(1)),$(if $(filter ra_%,$(1)),$(PNR_RA_SHARED)) $(call unit_f,$(1)))
 pnr_sources      = $(COMMON_F) $(call pnr_rtl,$(1)) syn/wrap/$(call pnr_top,$(1)).sv
 pnr_source_args  = $(foreach s,$(call pnr_sources,$(1)),$(if $(filter %.f,$(s)),-f $(s),$(s)))
 pnr_netlist      = $(PNR_DIR)/$(1)/synth/$(call pnr_top,$(1)).v
 pnr_results      = $(PNR_DIR)/$(1)/flow/$(call pnr_flow_results,$(1))
+
+# A parent whose sub-modules are laid out on their own is synthesized with them as black boxes,
+# whose pins then become its ports (syn/evert.tcl). The proof of its layout turns them into ports
+# in the reference in the same way.
+# $(1) top, $(2) black boxes, $(3) netlist, $(4) their ports, $(5) output
+pnr_evert = EVERT_TOP='$(1)' EVERT_CELLS='$(2)' EVERT_IN='$(3)' EVERT_BOXES='$(4)' EVERT_OUT='$(5)' \
+            EVERT_LIBS='$(STDCELL_SLOW) $(SRAM_SLOW_LIBS)' EVERT_CLOCK=clk yosys -q -c syn/evert.tcl
 
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
 
@@ -68,10 +84,14 @@ pnr:
 
 define pnr_rules
 # Synthesis of the unit
-$(call pnr_netlist,$(1)): $(SOURCES) syn/wrap/$(call pnr_top,$(1)).sv $(SIGNOFF_SDC) tools/synth.tcl
+$(call pnr_netlist,$(1)): $(SOURCES) syn/wrap/$(call pnr_top,$(1)).sv $(SIGNOFF_SDC) tools/synth.tcl \
+                         $(if $(pnr_boxes_$(1)),syn/evert.tcl)
 	@mkdir -p $$(@D)
-	@$(call synth_run,$(call pnr_top,$(1)),$(call pnr_params,$(1)),$(call pnr_sources,$(1)),$(SIGNOFF_SDC),$$(@D)) \
+	@$(call synth_run,$(call pnr_top,$(1)),$(call pnr_params,$(1)),$(call pnr_sources,$(1)),$(SIGNOFF_SDC),$$(@D),$(pnr_boxes_$(1))) \
 	  > $$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
+$(if $(pnr_boxes_$(1)),	@mv $$@ $$(@D)/boxed.v
+	@$(call pnr_evert,$(call pnr_top,$(1)),$(pnr_boxes_$(1)),$$(@D)/boxed.v,$$(@D)/reference.v.boxes,$$@) \
+	  > $$(@D)/evert.log 2>&1 || { tail -20 $$(@D)/evert.log; exit 1; })
 
 # Layout from the synthesized netlist. The flow is given the netlist as its synthesis result, and
 # -o keeps it from running its own synthesis again. Because -o also hides a newer netlist from the
@@ -93,7 +113,7 @@ $(PNR_DIR)/$(1)/layout.done: $(call pnr_netlist,$(1)) syn/config.mk syn/pdn.tcl 
 $(RESULTS)/pnr/$(1).eq.result: FORCE
 	@$(CHECK) $$@ pnr/$(1)/equivalence $(PNR_EQ_TIMEOUT) "" -- $(call eq_run,$(PNR_DIR)/$(1)/eq,$(call pnr_top,$(1)),\
 	  $(call pnr_results,$(1))/6_final.v,$(PNR_DIR)/$(1)/synth/stages,$(call pnr_params,$(1)),\
-	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(call pnr_source_args,$(1)))
+	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(call pnr_source_args,$(1)),$(pnr_boxes_$(1)))
 
 pnr-synth-$(1): $(call pnr_netlist,$(1))
 pnr-layout-$(1): $(PNR_DIR)/$(1)/layout.done
