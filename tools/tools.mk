@@ -39,5 +39,5 @@ PNR_VERSION = laypnr -version
 # EQUIVALENCE
 # $(1) folder, $(2) top, $(3) netlist, $(4) synthesis stages, $(5) parameters, $(6) Liberty files,
 # $(7) sources, $(8) black boxes
-eq_run     = EQ_BOXES='$(8)' tools/eqcheck_unit.sh $(1) $(2) $(3) $(4) '$(5)' '$(6)' $(7)
+eq_run     = env EQ_BOXES='$(8)' tools/eqcheck_unit.sh $(1) $(2) $(3) $(4) '$(5)' '$(6)' $(7)
 EQ_VERSION = eqcheck --version
