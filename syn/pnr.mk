@@ -8,9 +8,14 @@
 # channelizer, decoder and output stage differ there from the demodulator's layouts, so they are
 # laid out again under their own names (ra_chan, ra_dec, ra_out) at four channels with the
 # demodulator's wrappers. ra_chan has 45,891 cells at four channels and stays there, because at one
-# channel its delay line falls under the macro size and it grows to 70,658 cells. ra_det (45,206
-# cells) and ra_can (105,577) have no size parameter, so neither can be reduced. ra_fbuf holds 64
+# channel its delay line falls under the macro size and it grows to 70,658 cells. ra_fbuf holds 64
 # two-port 1024x32 macros at four carriers.
+#
+# The detector and the canceller have no size parameter and are over 40,000 cells, so each is laid
+# out by its sub-modules (the PARTS lists). Their parents, ra_det and ra_can, and the regenerator
+# around its rotator are synthesized with the listed sub-modules as black boxes, and only their
+# own logic is laid out. The whole units are still synthesized alone for their figures
+# (pnr-synth-ra_det_whole, pnr-synth-ra_can_whole), and not laid out.
 
 PNR_UNITS      ?= ddet dec frm tim pwr out chan ctrl
 PNR_RA_UNITS   ?= ra_fcol ra_fbuf ra_seq ra_det ra_dem ra_acc ra_can ra_ctrl ra_chan ra_dec ra_out \
@@ -21,6 +26,7 @@ pnr_boxes_ra_det := rdm_ra_det_mf rdm_ra_det_corr rdm_ra_det_pick rdm_ra_det_fin
 pnr_boxes_ra_can := rdm_ra_can_sym rdm_ra_front rdm_ra_can_est rdm_ra_can_track rdm_ra_can_regen
 pnr_boxes_ra_can_regen := rdm_ra_can_rot
 PNR_ALL_UNITS   = $(PNR_UNITS) $(PNR_RA_UNITS)
+PNR_WHOLE_UNITS := ra_det_whole ra_can_whole
 PNR_DIR        := $(BUILD)/pnr
 PNR_CORES      ?= 2
 PNR_TARGET     ?= finish
@@ -41,7 +47,7 @@ pnr_params_ra_det  :=
 pnr_params_ra_dem  :=
 pnr_params_ra_acc  := $(pnr_ra_car)
 pnr_params_ra_can  :=
-$(foreach p,$(PNR_RA_DET_PARTS) $(PNR_RA_CAN_PARTS),$(eval pnr_params_$(p) :=))
+$(foreach p,$(PNR_RA_DET_PARTS) $(PNR_RA_CAN_PARTS) $(PNR_WHOLE_UNITS),$(eval pnr_params_$(p) :=))
 pnr_params_ra_ctrl := $(RA_PARAMS_large)
 pnr_params_ra_chan := $(pnr_ra_ch)
 pnr_params_ra_dec  := $(pnr_ra_ch)
@@ -61,6 +67,10 @@ pnr_rtl_ra_out  := $(call unit_f,out)
 pnr_rtl_ra_can  := $(PNR_RA_SHARED) rtl/ra_dem/rdm_ra_front.sv $(call unit_f,ra_can)
 $(foreach p,$(PNR_RA_DET_PARTS),$(eval pnr_rtl_$(p) := $(PNR_RA_SHARED) $(call unit_f,ra_det)))
 $(foreach p,$(PNR_RA_CAN_PARTS),$(eval pnr_rtl_$(p) := $(pnr_rtl_ra_can)))
+pnr_top_ra_det_whole := rdm_ra_det_wrap
+pnr_top_ra_can_whole := rdm_ra_can_wrap
+pnr_rtl_ra_det_whole := $(PNR_RA_SHARED) $(call unit_f,ra_det)
+pnr_rtl_ra_can_whole := $(pnr_rtl_ra_can)
 pnr_top          = $(or $(pnr_top_$(1)),rdm_$(1)_wrap)
 pnr_rtl          = $(or $(pnr_rtl_$(1)),$(if $(filter ra_%,$(1)),$(PNR_RA_SHARED)) $(call unit_f,$(1)))
 pnr_sources      = $(COMMON_F) $(call pnr_rtl,$(1)) syn/wrap/$(call pnr_top,$(1)).sv
@@ -118,7 +128,7 @@ $(RESULTS)/pnr/$(1).eq.result: FORCE
 pnr-synth-$(1): $(call pnr_netlist,$(1))
 pnr-layout-$(1): $(PNR_DIR)/$(1)/layout.done
 endef
-$(foreach u,$(PNR_ALL_UNITS),$(eval $(call pnr_rules,$(u))))
+$(foreach u,$(PNR_ALL_UNITS) $(PNR_WHOLE_UNITS),$(eval $(call pnr_rules,$(u))))
 
 pnr-synth: $(foreach u,$(PNR_ALL_UNITS),$(call pnr_netlist,$(u)))
 pnr-layout: $(foreach u,$(PNR_ALL_UNITS),$(PNR_DIR)/$(u)/layout.done)
