@@ -25,6 +25,10 @@ PNR_RA_CAN_PARTS := ra_can_sym ra_front ra_can_est ra_can_track ra_can_regen ra_
 pnr_boxes_ra_det := rdm_ra_det_mf rdm_ra_det_corr rdm_ra_det_pick rdm_ra_det_fine
 pnr_boxes_ra_can := rdm_ra_can_sym rdm_ra_front rdm_ra_can_est rdm_ra_can_track rdm_ra_can_regen
 pnr_boxes_ra_can_regen := rdm_ra_can_rot
+
+# The canceller's parent has 2,932 ports for 2,311 cells, so its die is set by the pins: at the
+# common utilization its edges hold under half of them.
+pnr_flow_ra_can := CORE_UTILIZATION=5
 PNR_ALL_UNITS   = $(PNR_UNITS) $(PNR_RA_UNITS)
 PNR_WHOLE_UNITS := ra_det_whole ra_can_whole
 PNR_DIR        := $(BUILD)/pnr
@@ -115,7 +119,7 @@ $(PNR_DIR)/$(1)/layout.done: $(call pnr_netlist,$(1)) syn/config.mk syn/pdn.tcl 
 	@$(MAKE) -C $(PNR_DIR)/$(1)/flow -f $(FLOW_HOME)/Makefile \
 	  -o $(call pnr_flow_results,$(1))/1_2_yosys.v -o $(call pnr_flow_results,$(1))/1_2_yosys.sdc \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=. PNR_UNIT=$(1) PNR_TOP=$(call pnr_top,$(1)) \
-	  PNR_NETLIST=$(abspath $$<) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_TARGET) \
+	  PNR_NETLIST=$(abspath $$<) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(pnr_flow_$(1)) $(PNR_TARGET) \
 	  > $(PNR_DIR)/$(1)/layout.log 2>&1 || { tail -30 $(PNR_DIR)/$(1)/layout.log; exit 1; }
 	@touch $$@
 
