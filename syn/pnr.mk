@@ -20,23 +20,25 @@
 PNR_UNITS      ?= ddet dec frm tim pwr out chan ctrl
 PNR_RA_UNITS   ?= ra_fcol ra_fbuf ra_seq ra_det ra_dem ra_acc ra_can ra_ctrl ra_chan ra_dec ra_out \
                   $(PNR_RA_DET_PARTS) $(PNR_RA_CAN_PARTS)
-PNR_RA_DET_PARTS := ra_det_mf ra_det_corr ra_det_pick ra_det_fine
-PNR_RA_CAN_PARTS := ra_can_sym ra_front ra_can_est ra_can_track ra_can_regen ra_can_rot
-pnr_boxes_ra_det := rdm_ra_det_mf rdm_ra_det_corr rdm_ra_det_pick rdm_ra_det_fine
-pnr_boxes_ra_can := rdm_ra_can_sym rdm_ra_front rdm_ra_can_est rdm_ra_can_track rdm_ra_can_regen
-pnr_boxes_ra_can_regen := rdm_ra_can_rot
-
-# The canceller's parent has 2,932 ports for 2,311 cells, so its die is set by the pins: at the
-# common utilization its edges hold under half of them.
-pnr_flow_ra_can := CORE_UTILIZATION=5
 PNR_ALL_UNITS   = $(PNR_UNITS) $(PNR_RA_UNITS)
-PNR_WHOLE_UNITS := ra_det_whole ra_can_whole
 PNR_DIR        := $(BUILD)/pnr
 PNR_CORES      ?= 2
 PNR_TARGET     ?= finish
 PNR_EQ_TIMEOUT ?= 7200
 pnr_flow_results = ./results/ihp-sg13g2/rdm_$(1)/base
 SIGNOFF_SDC := syn/rdm_top.sdc
+
+# Sub-modules of the detector and the canceller, and the black boxes of each parent
+PNR_RA_DET_PARTS       := ra_det_mf ra_det_corr ra_det_pick ra_det_fine
+PNR_RA_CAN_PARTS       := ra_can_sym ra_front ra_can_est ra_can_track ra_can_regen ra_can_rot
+PNR_WHOLE_UNITS        := ra_det_whole ra_can_whole
+pnr_boxes_ra_det       := rdm_ra_det_mf rdm_ra_det_corr rdm_ra_det_pick rdm_ra_det_fine
+pnr_boxes_ra_can       := rdm_ra_can_sym rdm_ra_front rdm_ra_can_est rdm_ra_can_track rdm_ra_can_regen
+pnr_boxes_ra_can_regen := rdm_ra_can_rot
+
+# The canceller's parent has 2,932 ports for 2,311 cells, so its die is set by the pins: at the
+# common utilization its edges hold under half of them.
+pnr_flow_ra_can := CORE_UTILIZATION=5
 
 # Parameters of each unit. A unit with no entry takes the large build's channel count.
 pnr_params_chan := NUM_CH=32
