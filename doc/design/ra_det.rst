@@ -113,6 +113,6 @@ result                    figure
 runs                      24, both simulators, all passing
 visits against the model  21 a seeded run, all bit-exact
 largest visit             884 cycles (G 8, L_sync 32, two candidates)
-synthesis, slow corner    +2.36 ns, 45,206 cells with six 64 × 32
-                          macros (``make pnr-synth-ra_det``)
+synthesis, slow corner    +2.54 ns, 45,266 cells with six 64 × 32
+                          macros (``make pnr-synth-ra_det_whole``)
 ========================  ==========================================

@@ -318,10 +318,20 @@ meets 61.44 MHz, one make call per unit on two cores (`PNR_CORES=2`).
   (`make pnr-layout-ra_dem` and `make pnr-layout-ra_fbuf`, 10 and 13 minutes
   on a shared machine). `make pnr-check` passed all 12 checks of the two, and
   `make pnr-eq` proved both (22 s and 2 s).
+- The detector's five pieces (see Detector and canceller below) were laid
+  out from this tree, one at a time (`make pnr-layout-ra_det_mf` and so on,
+  10 to 15 minutes each on a heavily loaded machine). `make pnr-check`
+  passed all 30 checks of the five, and `make pnr-eq` proved each of them
+  (2 to 23 s).
+- The canceller's pieces are laid out in the same way. Those without a row
+  in the table below are not laid out yet (Known issues of the random-access
+  demodulator).
 
-ra_seq, ra_acc, ra_dem and ra_fbuf need no setting beyond the reset, and
-ra_chan, ra_dec and ra_out take the demodulator's settings for rdm_chan,
-rdm_dec and rdm_out (tools/README.rst).
+ra_seq, ra_acc, ra_dem, ra_fbuf and the pieces of the detector and the
+canceller need no setting beyond the reset, and ra_chan, ra_dec and ra_out
+take the demodulator's settings for rdm_chan, rdm_dec and rdm_out
+(tools/README.rst). The proof of a parent covers its own logic up to the
+pins of its sub-modules, which are proved in their own runs.
 
 | unit | size | cells | die side (µm) | setup slow | hold slow | setup fast | hold fast | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
@@ -332,23 +342,65 @@ rdm_dec and rdm_out (tools/README.rst).
 | ra_dem | no parameter | 29,701 | 1,291 | +6.133 | +0.386 | +8.041 | +0.182 | 0 | proved |
 | ra_out | 4 channels, 2,048 words | 29,509 | 1,728 | +5.364 | +0.434 | +7.742 | +0.125 | 0 | proved (earlier layout) |
 | ra_chan | 4 channels | 45,891 | 2,056 | +6.533 | +0.318 | +8.129 | +0.122 | 0 | proved (earlier layout) |
+| ra_det | ra_det, own logic | 2,604 | 1,046 | +2.247 | +0.317 | +2.611 | +0.189 | 0 | proved |
+| ra_det_mf | sub-module of ra_det | 17,995 | 918 | +7.037 | +0.500 | +8.371 | +0.182 | 0 | proved |
+| ra_det_corr | sub-module of ra_det | 10,766 | 791 | +5.689 | +0.374 | +7.863 | +0.179 | 0 | proved |
+| ra_det_pick | sub-module of ra_det | 8,433 | 739 | +3.266 | +0.430 | +6.901 | +0.159 | 0 | proved |
+| ra_det_fine | sub-module of ra_det | 4,521 | 473 | +3.770 | +0.609 | +7.053 | +0.195 | 0 | proved |
 
 Slacks are in ns. ra_fbuf's cells include its 64 two-port 1024×32 macros,
-16.9 mm² of SRAM.
+16.9 mm² of SRAM. The cells of a parent are those of its netlist without
+its black boxes, and ra_det's include the six 64×32 macros of its products
+RAM.
 
-Four units are not laid out, so `make pnr-check` fails on their missing
+#### Detector and canceller
+
+The detector and the canceller have no size parameter, and synthesized
+whole they have 45,266 and 105,580 cells (`make pnr-synth-ra_det_whole` and
+`make pnr-synth-ra_can_whole`, +2.54 and +2.34 ns at the slow corner). Each
+is therefore laid out by the sub-modules of its RTL, each behind a wrapper
+of its own:
+
+- the detector's matched filter (ra_det_mf), correlator (ra_det_corr),
+  candidate picker (ra_det_pick) and fine step (ra_det_fine);
+- the canceller's symbol store (ra_can_sym), the burst front end
+  (ra_front, the module that ra_dem also holds), the estimator
+  (ra_can_est), the gain track (ra_can_track), the regenerator
+  (ra_can_regen) and the regenerator's CORDIC rotator (ra_can_rot). The
+  regenerator has 47,779 cells with its rotator
+  (`make pnr-synth-ra_can_regen pnr_boxes_ra_can_regen=`) and 39,971
+  without, so it is split once more.
+
+The parents hold logic of their own: the visit and copy state machines,
+the setting registers, the frame store port and, in the detector, the
+products RAM in six 64×32 macros. They are laid out as ra_det and ra_can,
+and the regenerator around its rotator as ra_can_regen. Each is synthesized
+with its sub-modules as black boxes, whose pins Yosys then turns into ports
+of the netlist (syn/evert.tcl). The pieces of the detector have 44,319
+cells in all and those of the canceller 105,977, against 45,266 and
+105,580 for the whole units, because synthesis no longer optimizes across
+their borders.
+
+Every border between a parent and a sub-module thus takes the 6.5 ns port
+budget on both sides, as a border between units does. The correlator's
+threshold and the regenerator's frequency and zero phase, which the parent
+holds for a whole visit or copy, pass through a flop inside the sub-module.
+Without it the multipliers behind them missed the clock from the port in
+unit synthesis (−0.75 and −1.89 ns). The canceller's parent has 2,932 ports
+for 2,311 cells, so it is laid out at a core utilization of 5% instead of
+35% (`pnr_flow_ra_can` in syn/pnr.mk), because at 35% its edges hold under
+half of its pins. Note that the regenerator is only 29 cells under the
+limit.
+
+Two units are not laid out, so `make pnr-check` fails on their missing
 figures. ra_fcol and ra_ctrl miss the clock in unit synthesis. Both worst
 paths start at a unit input, which carries the ports' 6.5 ns input delay.
-ra_fcol's netlist is the same as before the pipelining. ra_det and ra_can
-meet the clock but are over 40,000 cells and have no size parameter, so they
-will have to be laid out by their sub-units.
+ra_fcol's netlist is the same as before the pipelining.
 
 | unit | size | cells | setup slack (ns) | reason |
 |---|---|---|---|---|
 | ra_fcol | 4 carriers | 12,841 | −1.11 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
 | ra_ctrl | 4 carriers | 21,060 | −1.03 | misses the clock from the accept event input to a carrier's 32-bit event counter |
-| ra_det | no parameter | 45,206 | +2.36 | over 40,000 cells |
-| ra_can | no parameter | 105,577 | +2.71 | over 40,000 cells |
 
 Cells and slacks of this table are from `make pnr-synth-ra_UNIT` at the slow
 corner.
@@ -614,10 +666,10 @@ the large, 43 in the small). The points missed in one build need a second
 carrier, or a carrier number above the small build's one.
 
 `make formal` proves all 11 properties of the random-access job unbounded
-and reaches its six cover points. `make synth-ra` on this tree gives 330,939
+and reaches its six cover points. `make synth-ra` on this tree gives 330,909
 cells and 23.9 mm² (18.7 mm² of SRAM macros, 64 of them two-port 1024×32
-macros for the frame banks) and a worst setup slack of +0.61 ns at the slow
-corner, in the burst demodulator's energy sum.
+macros for the frame banks) and a worst setup slack of +0.52 ns at the slow
+corner, in the bound of the detector's fine timing step.
 
 Of the block's 30 deliberate test bugs, 26 are killed, m68 among them,
 which was drawn when the detector's pipelining rewrote m56's line. m43 and
@@ -625,7 +677,14 @@ m48 are waived, m47 is proved equivalent with eqy, and m55 is proved
 equivalent from reset with SymbiYosys (dv/known_issues.txt gives each
 reason).
 
-`make gate-ra` passes on this tree. The synthesized small build (296,760
+The correlator and the regenerator each take one setting through a flop of
+their own, for their layouts (see Layout). That change came after the runs
+of this section other than `make synth-ra`. With it, both unit benches
+(28 of 28 runs) and six top-level cases of the large build (`lone_9600`,
+`strong_weak`, `twin_frees`, `noise`, `all_carriers` and `edges_full`) were
+run and pass, and the other runs were not repeated.
+
+`make gate-ra` passes on the tree before that change. The synthesized small build (296,760
 cells, macros included, +0.90 ns of setup slack) delivers the burst of `lone_9600` equal to the model
 in 894,508 cycles, and started from unknown values it has every control
 output known after reset and reads back its ID and BUILD registers. The units
@@ -664,9 +723,11 @@ that meet the clock in synthesis are laid out (see Layout).
   places the injection sample of a channelizer change committed while a
   frame is collected 128 input samples after that frame's last stored
   sample, and the design injects at the first sample after the frame ends.
-- Four units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
-  synthesis from a unit input (−1.11 and −1.03 ns), and ra_det and ra_can are
-  over 40,000 cells with no size parameter (see Layout).
+- Two units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
+  synthesis from a unit input (−1.11 and −1.03 ns, see Layout).
+- The canceller is laid out piece by piece, and the pieces without a row in
+  the Layout table are not laid out yet, so `make pnr-check` fails on their
+  missing figures.
 - Weak spots of the tests: no case reaches a DROPPED frame, because at the
   channelizer's minimum spacing a 16-slot frame of 128 symbols lasts
   2,621,440 cycles and the longest frame measured 535,526 cycles in SIC
@@ -675,4 +736,4 @@ that meet the clock in synthesis are laid out (see Layout).
   to 6 while running all eight passes (`make ra-worst-load`). The sequencer's
   waiting frame and the collector's DROPPED path are reached only by the
   formal cover task.
-- Not done yet: the layout of the four units above and the release.
+- Not done yet: the layout of the two units above and the release.
