@@ -36,7 +36,7 @@ pnr_boxes_ra_det       := rdm_ra_det_mf rdm_ra_det_corr rdm_ra_det_pick rdm_ra_d
 pnr_boxes_ra_can       := rdm_ra_can_sym rdm_ra_front rdm_ra_can_est rdm_ra_can_track rdm_ra_can_regen
 pnr_boxes_ra_can_regen := rdm_ra_can_rot
 
-# The canceller's parent has 2,932 ports for 2,311 cells, so its die is set by the pins: at the
+# The canceller's parent has 2,932 ports for 2,306 cells, so its die is set by the pins: at the
 # common utilization its edges hold under half of them.
 pnr_flow_ra_can := CORE_UTILIZATION=5
 

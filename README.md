@@ -353,6 +353,19 @@ Slacks are in ns. ra_fbuf's cells include its 64 two-port 1024×32 macros,
 its black boxes, and ra_det's include the six 64×32 macros of its products
 RAM.
 
+Two units are not laid out, so `make pnr-check` fails on their missing
+figures. ra_fcol and ra_ctrl miss the clock in unit synthesis. Both worst
+paths start at a unit input, which carries the ports' 6.5 ns input delay.
+ra_fcol's netlist is the same as before the pipelining.
+
+| unit | size | cells | setup slack (ns) | reason |
+|---|---|---|---|---|
+| ra_fcol | 4 carriers | 12,841 | −1.11 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
+| ra_ctrl | 4 carriers | 21,060 | −1.03 | misses the clock from the accept event input to a carrier's 32-bit event counter |
+
+Cells and slacks of this table are from `make pnr-synth-ra_UNIT` at the slow
+corner.
+
 #### Detector and canceller
 
 The detector and the canceller have no size parameter, and synthesized
@@ -387,23 +400,10 @@ threshold and the regenerator's frequency and zero phase, which the parent
 holds for a whole visit or copy, pass through a flop inside the sub-module.
 Without it the multipliers behind them missed the clock from the port in
 unit synthesis (−0.75 and −1.89 ns). The canceller's parent has 2,932 ports
-for 2,311 cells, so it is laid out at a core utilization of 5% instead of
+for 2,306 cells, so it is laid out at a core utilization of 5% instead of
 35% (`pnr_flow_ra_can` in syn/pnr.mk), because at 35% its edges hold under
 half of its pins. Note that the regenerator is only 29 cells under the
 limit.
-
-Two units are not laid out, so `make pnr-check` fails on their missing
-figures. ra_fcol and ra_ctrl miss the clock in unit synthesis. Both worst
-paths start at a unit input, which carries the ports' 6.5 ns input delay.
-ra_fcol's netlist is the same as before the pipelining.
-
-| unit | size | cells | setup slack (ns) | reason |
-|---|---|---|---|---|
-| ra_fcol | 4 carriers | 12,841 | −1.11 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
-| ra_ctrl | 4 carriers | 21,060 | −1.03 | misses the clock from the accept event input to a carrier's 32-bit event counter |
-
-Cells and slacks of this table are from `make pnr-synth-ra_UNIT` at the slow
-corner.
 
 ## Known issues
 
