@@ -231,8 +231,9 @@ Layout.
 The large build is over the 40,000-cell limit for a single layout, so
 `make pnr` lays it out unit by unit, on IHP SG13G2 at 61.44 MHz with the slow
 (1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners. Every unit uses the same
-flow settings (syn/config.mk) and the same constraints (syn/rdm_top.sdc). Each
-unit is synthesized alone behind a wrapper in syn/wrap/ that brings its
+flow settings (syn/config.mk) and the same constraints (syn/rdm_top.sdc),
+except that the canceller's parent is given a lower core utilization for its
+pins (Detector and canceller, below). Each unit is synthesized alone behind a wrapper in syn/wrap/ that brings its
 interfaces out as flat ports, then placed and routed by OpenROAD-flow-scripts
 from that netlist.
 
