@@ -8,12 +8,18 @@
 # channelizer, decoder and output stage differ there from the demodulator's layouts, so they are
 # laid out again under their own names (ra_chan, ra_dec, ra_out) at four channels with the
 # demodulator's wrappers. ra_chan has 45,891 cells at four channels and stays there, because at one
-# channel its delay line falls under the macro size and it grows to 70,658 cells. ra_det (45,206
-# cells) and ra_can (105,577) have no size parameter, so neither can be reduced. ra_fbuf holds 64
+# channel its delay line falls under the macro size and it grows to 70,658 cells. ra_fbuf holds 64
 # two-port 1024x32 macros at four carriers.
+#
+# The detector and the canceller have no size parameter and are over 40,000 cells, so each is laid
+# out by its sub-modules (the PARTS lists). Their parents, ra_det and ra_can, and the regenerator
+# around its rotator are synthesized with the listed sub-modules as black boxes, and only their
+# own logic is laid out. The whole units are still synthesized alone for their figures
+# (pnr-synth-ra_det_whole, pnr-synth-ra_can_whole), and not laid out.
 
 PNR_UNITS      ?= ddet dec frm tim pwr out chan ctrl
-PNR_RA_UNITS   ?= ra_fcol ra_fbuf ra_seq ra_det ra_dem ra_acc ra_can ra_ctrl ra_chan ra_dec ra_out
+PNR_RA_UNITS   ?= ra_fcol ra_fbuf ra_seq ra_det ra_dem ra_acc ra_can ra_ctrl ra_chan ra_dec ra_out \
+                  $(PNR_RA_DET_PARTS) $(PNR_RA_CAN_PARTS)
 PNR_ALL_UNITS   = $(PNR_UNITS) $(PNR_RA_UNITS)
 PNR_DIR        := $(BUILD)/pnr
 PNR_CORES      ?= 2
@@ -21,6 +27,18 @@ PNR_TARGET     ?= finish
 PNR_EQ_TIMEOUT ?= 7200
 pnr_flow_results = ./results/ihp-sg13g2/rdm_$(1)/base
 SIGNOFF_SDC := syn/rdm_top.sdc
+
+# Sub-modules of the detector and the canceller, and the black boxes of each parent
+PNR_RA_DET_PARTS       := ra_det_mf ra_det_corr ra_det_pick ra_det_fine
+PNR_RA_CAN_PARTS       := ra_can_sym ra_front ra_can_est ra_can_track ra_can_regen ra_can_rot
+PNR_WHOLE_UNITS        := ra_det_whole ra_can_whole
+pnr_boxes_ra_det       := rdm_ra_det_mf rdm_ra_det_corr rdm_ra_det_pick rdm_ra_det_fine
+pnr_boxes_ra_can       := rdm_ra_can_sym rdm_ra_front rdm_ra_can_est rdm_ra_can_track rdm_ra_can_regen
+pnr_boxes_ra_can_regen := rdm_ra_can_rot
+
+# The canceller's parent has 2,932 ports for 2,306 cells, so its die is set by the pins: at the
+# common utilization its edges hold under half of them.
+pnr_flow_ra_can := CORE_UTILIZATION=5
 
 # Parameters of each unit. A unit with no entry takes the large build's channel count.
 pnr_params_chan := NUM_CH=32
@@ -35,6 +53,7 @@ pnr_params_ra_det  :=
 pnr_params_ra_dem  :=
 pnr_params_ra_acc  := $(pnr_ra_car)
 pnr_params_ra_can  :=
+$(foreach p,$(PNR_RA_DET_PARTS) $(PNR_RA_CAN_PARTS) $(PNR_WHOLE_UNITS),$(eval pnr_params_$(p) :=))
 pnr_params_ra_ctrl := $(RA_PARAMS_large)
 pnr_params_ra_chan := $(pnr_ra_ch)
 pnr_params_ra_dec  := $(pnr_ra_ch)
@@ -52,12 +71,25 @@ pnr_rtl_ra_chan := $(call unit_f,chan)
 pnr_rtl_ra_dec  := $(call unit_f,dec)
 pnr_rtl_ra_out  := $(call unit_f,out)
 pnr_rtl_ra_can  := $(PNR_RA_SHARED) rtl/ra_dem/rdm_ra_front.sv $(call unit_f,ra_can)
+$(foreach p,$(PNR_RA_DET_PARTS),$(eval pnr_rtl_$(p) := $(PNR_RA_SHARED) $(call unit_f,ra_det)))
+$(foreach p,$(PNR_RA_CAN_PARTS),$(eval pnr_rtl_$(p) := $(pnr_rtl_ra_can)))
+pnr_top_ra_det_whole := rdm_ra_det_wrap
+pnr_top_ra_can_whole := rdm_ra_can_wrap
+pnr_rtl_ra_det_whole := $(PNR_RA_SHARED) $(call unit_f,ra_det)
+pnr_rtl_ra_can_whole := $(pnr_rtl_ra_can)
 pnr_top          = $(or $(pnr_top_$(1)),rdm_$(1)_wrap)
 pnr_rtl          = $(or $(pnr_rtl_$(1)),$(if $(filter ra_%,$(1)),$(PNR_RA_SHARED)) $(call unit_f,$(1)))
 pnr_sources      = $(COMMON_F) $(call pnr_rtl,$(1)) syn/wrap/$(call pnr_top,$(1)).sv
 pnr_source_args  = $(foreach s,$(call pnr_sources,$(1)),$(if $(filter %.f,$(s)),-f $(s),$(s)))
 pnr_netlist      = $(PNR_DIR)/$(1)/synth/$(call pnr_top,$(1)).v
 pnr_results      = $(PNR_DIR)/$(1)/flow/$(call pnr_flow_results,$(1))
+
+# A parent whose sub-modules are laid out on their own is synthesized with them as black boxes,
+# whose pins then become its ports (syn/evert.tcl). The proof of its layout turns them into ports
+# in the reference in the same way.
+# $(1) top, $(2) black boxes, $(3) netlist, $(4) their ports, $(5) output
+pnr_evert = EVERT_TOP='$(1)' EVERT_CELLS='$(2)' EVERT_IN='$(3)' EVERT_BOXES='$(4)' EVERT_OUT='$(5)' \
+            EVERT_LIBS='$(STDCELL_SLOW) $(SRAM_SLOW_LIBS)' EVERT_CLOCK=clk yosys -q -c syn/evert.tcl
 
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
 
@@ -68,10 +100,14 @@ pnr:
 
 define pnr_rules
 # Synthesis of the unit
-$(call pnr_netlist,$(1)): $(SOURCES) syn/wrap/$(call pnr_top,$(1)).sv $(SIGNOFF_SDC) tools/synth.tcl
+$(call pnr_netlist,$(1)): $(SOURCES) syn/wrap/$(call pnr_top,$(1)).sv $(SIGNOFF_SDC) tools/synth.tcl \
+                         $(if $(pnr_boxes_$(1)),syn/evert.tcl)
 	@mkdir -p $$(@D)
-	@$(call synth_run,$(call pnr_top,$(1)),$(call pnr_params,$(1)),$(call pnr_sources,$(1)),$(SIGNOFF_SDC),$$(@D)) \
+	@$(call synth_run,$(call pnr_top,$(1)),$(call pnr_params,$(1)),$(call pnr_sources,$(1)),$(SIGNOFF_SDC),$$(@D),$(pnr_boxes_$(1))) \
 	  > $$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
+$(if $(pnr_boxes_$(1)),	@mv $$@ $$(@D)/boxed.v
+	@$(call pnr_evert,$(call pnr_top,$(1)),$(pnr_boxes_$(1)),$$(@D)/boxed.v,$$(@D)/reference.v.boxes,$$@) \
+	  > $$(@D)/evert.log 2>&1 || { tail -20 $$(@D)/evert.log; exit 1; })
 
 # Layout from the synthesized netlist. The flow is given the netlist as its synthesis result, and
 # -o keeps it from running its own synthesis again. Because -o also hides a newer netlist from the
@@ -85,7 +121,7 @@ $(PNR_DIR)/$(1)/layout.done: $(call pnr_netlist,$(1)) syn/config.mk syn/pdn.tcl 
 	@$(MAKE) -C $(PNR_DIR)/$(1)/flow -f $(FLOW_HOME)/Makefile \
 	  -o $(call pnr_flow_results,$(1))/1_2_yosys.v -o $(call pnr_flow_results,$(1))/1_2_yosys.sdc \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=. PNR_UNIT=$(1) PNR_TOP=$(call pnr_top,$(1)) \
-	  PNR_NETLIST=$(abspath $$<) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_TARGET) \
+	  PNR_NETLIST=$(abspath $$<) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(pnr_flow_$(1)) $(PNR_TARGET) \
 	  > $(PNR_DIR)/$(1)/layout.log 2>&1 || { tail -30 $(PNR_DIR)/$(1)/layout.log; exit 1; }
 	@touch $$@
 
@@ -93,12 +129,12 @@ $(PNR_DIR)/$(1)/layout.done: $(call pnr_netlist,$(1)) syn/config.mk syn/pdn.tcl 
 $(RESULTS)/pnr/$(1).eq.result: FORCE
 	@$(CHECK) $$@ pnr/$(1)/equivalence $(PNR_EQ_TIMEOUT) "" -- $(call eq_run,$(PNR_DIR)/$(1)/eq,$(call pnr_top,$(1)),\
 	  $(call pnr_results,$(1))/6_final.v,$(PNR_DIR)/$(1)/synth/stages,$(call pnr_params,$(1)),\
-	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(call pnr_source_args,$(1)))
+	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(call pnr_source_args,$(1)),$(pnr_boxes_$(1)))
 
 pnr-synth-$(1): $(call pnr_netlist,$(1))
 pnr-layout-$(1): $(PNR_DIR)/$(1)/layout.done
 endef
-$(foreach u,$(PNR_ALL_UNITS),$(eval $(call pnr_rules,$(u))))
+$(foreach u,$(PNR_ALL_UNITS) $(PNR_WHOLE_UNITS),$(eval $(call pnr_rules,$(u))))
 
 pnr-synth: $(foreach u,$(PNR_ALL_UNITS),$(call pnr_netlist,$(u)))
 pnr-layout: $(foreach u,$(PNR_ALL_UNITS),$(PNR_DIR)/$(u)/layout.done)
