@@ -238,6 +238,8 @@ reset_traffic   both    reset while a frame is collected, an ID read and a marke
                         in the first cycle after it; packets before the reset are a
                         prefix of the model's, and the block set up again resolves the
                         frames that follow
+reset_short     both    reset_traffic with a reset of one cycle, the shortest legal
+                        one, with every checker on
 soak_1          both    random sets, loads, SIC-only commits, retunes and flushes on
                         every carrier of the build, against the model of each carrier
                         alone

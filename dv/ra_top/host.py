@@ -1454,7 +1454,12 @@ def isolation(rng, builds, touch, stall=False):
 
 # RESETS
 
-def reset_traffic(rng, builds):
+def reset_short(rng, builds):
+    """reset_traffic with a reset of one cycle, the shortest legal one."""
+    return reset_traffic(rng, builds, "reset_short", 1)
+
+
+def reset_traffic(rng, builds, name="reset_traffic", cycles=5):
     """A reset while frame 1 is collected, with an access and a marked sample in the first
     cycle after it; the block is set up again and resolves the frames that follow."""
     gap = 2048
@@ -1478,7 +1483,7 @@ def reset_traffic(rng, builds):
         for name, offset in COUNTERS:
             p.read(cut, carrier_reg(0, offset), 0)
         programs[build] = p
-    first = Case("reset_traffic", samples, marks, programs)
+    first = Case(name, samples, marks, programs)
     model(first, programs, marks)
     before = first.lines[0]
     packets_before = [pk for f in before.frames if f.bank is not None and f.first_stamp < cut
@@ -1492,7 +1497,7 @@ def reset_traffic(rng, builds):
         p.set_carrier(1, 0, cfg)
         second_programs[build] = p
     marks_after = [0] + after
-    case = Case("reset_traffic", samples_after, marks_after, second_programs)
+    case = Case(name, samples_after, marks_after, second_programs)
     model(case, second_programs, marks_after)
     line = case.lines[0]
     frames = [f.status for f in line.frames]
@@ -1519,7 +1524,7 @@ def reset_traffic(rng, builds):
     for build, p in programs.items():
         closing_reads(p, case, len(samples))
     case.programs = programs
-    case.resets = [(cut, 5)]
+    case.resets = [(cut, cycles)]
     case.epochs = {(0, 0): packets_before}
     case.marks = marks
     case.drain = DRAIN_MARGIN + 8 * admit.step_cycles(cfg.slot_len, cfg.block_length)
@@ -1864,6 +1869,7 @@ CASES = {
     "isolation_stall_base": lambda rng, builds: isolation(rng, builds, False, True),
     "isolation_stall_touch": lambda rng, builds: isolation(rng, builds, True, True),
     "reset_traffic": reset_traffic,
+    "reset_short": reset_short,
     "time_sharing": time_sharing,
     "w4_transition": w4_transition,
     "dropped_frames": dropped_frames,

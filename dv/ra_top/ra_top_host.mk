@@ -12,11 +12,11 @@ RA_HOST_CASES_large := apb_rules counters_irq sic_commit retune commit_inside co
                        inject_inside_4800 inject_inside_2400 inject_last inject_back inject_after \
                        inject_idle inject_flush flush_collect flush_sic frame_short header_errors duplicate \
                        sink_stall saturation sub_saturation isolation_base isolation_touch isolation_stall_base isolation_stall_touch \
-                       reset_traffic soak_1
+                       reset_traffic reset_short soak_1
 RA_HOST_CASES_small := apb_rules counters_irq sic_commit retune commit_inside commit_retune_inside \
                        inject_inside_4800 inject_inside_2400 inject_last inject_back inject_after \
                        inject_idle inject_flush flush_collect flush_sic frame_short header_errors duplicate \
-                       sink_stall saturation sub_saturation reset_traffic soak_1
+                       sink_stall saturation sub_saturation reset_traffic reset_short soak_1
 # Cases on the probe build (large only): flushes timed on the canceller and the decoder, and
 # the short worst load, whose frames are timed in SIC.
 RA_PROBE_CASES      := flush_can flush_dec worst_load_ci

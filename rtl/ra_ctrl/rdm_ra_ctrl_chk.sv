@@ -96,6 +96,9 @@ module rdm_ra_ctrl_chk #(
     assign car_state = state[car];
 
     // Registered copies stand in for $past, which Verilator misreads on these array elements.
+    // The copies of the first cycle after a reset hold the values of the reset cycle, which a
+    // reset of one cycle leaves from before it, so the properties that read them wait a cycle.
+    logic                          copied;
     ra_apply_state_e               prev_state;
     ra_cfg_t                       prev_active;
     ra_cfg_t                       prev_shadow;
@@ -107,6 +110,7 @@ module rdm_ra_ctrl_chk #(
     logic            [COUNT_W-1:0] prev_last_stamp;
 
     always_ff @(posedge clk) begin
+      copied          <= rst_n;
       prev_state      <= car_state;
       prev_active     <= active_set;
       prev_shadow     <= shadow_set;
@@ -126,19 +130,21 @@ module rdm_ra_ctrl_chk #(
 
     // The collector takes its snapshot at a frame's first sample and holds cfg for the frame.
     a_cfg_between_frames :
-    assert property (active_set != prev_active |-> !prev_collecting)
+    assert property (disable iff (!rst_n || !copied) active_set != prev_active |-> !prev_collecting)
     else $error("rdm_ra_ctrl: carrier %0d set changed while a frame was collected", car);
 
     a_cfg_from_pending :
-    assert property (active_set != prev_active |-> prev_state == RAP_PENDING)
+    assert property (disable iff (!rst_n || !copied)
+      active_set != prev_active |-> prev_state == RAP_PENDING)
     else $error("rdm_ra_ctrl: carrier %0d set changed outside an apply", car);
 
     a_retune_with_apply :
-    assert property (retune[car] |-> active_set != prev_active)
+    assert property (disable iff (!rst_n || !copied) retune[car] |-> active_set != prev_active)
     else $error("rdm_ra_ctrl: carrier %0d retune without a new set", car);
 
     a_shadow_held :
-    assert property (car_state == RAP_PENDING && prev_state == RAP_PENDING |-> shadow_set == prev_shadow)
+    assert property (disable iff (!rst_n || !copied)
+      car_state == RAP_PENDING && prev_state == RAP_PENDING |-> shadow_set == prev_shadow)
     else $error("rdm_ra_ctrl: carrier %0d shadow set changed while pending", car);
 
     a_flush_one_cycle :
@@ -155,7 +161,8 @@ module rdm_ra_ctrl_chk #(
 
     // The channelizer reads the new fields in the marker slot.
     a_pend_stable :
-    assert property (inject_due[car] && prev_due |-> active_set == prev_active)
+    assert property (disable iff (!rst_n || !copied)
+      inject_due[car] && prev_due |-> active_set == prev_active)
     else $error("rdm_ra_ctrl: carrier %0d channelizer fields changed with a marker due", car);
 
     // INJECTION SAMPLE
@@ -174,9 +181,11 @@ module rdm_ra_ctrl_chk #(
     logic [COUNT_W-1:0] expect_stamp;
     logic [COUNT_W-1:0] stamp_ahead;
 
+    assign applied = copied && prev_state == RAP_PENDING && car_state == RAP_DRAINING &&
+        retune[car];
+
     assign cmd_here    = cmd_valid && 32'(cmd_car) == car;
-    assign applied     = prev_state == RAP_PENDING && car_state == RAP_DRAINING && retune[car];
-    assign due_rise    = inject_due[car] && !prev_due;
+    assign due_rise    = copied && inject_due[car] && !prev_due;
     assign stamp_rule  = saw_frame && !pend_is_flush;
     assign stamp_ahead = prev_last_stamp + COUNT_W'(INJECT_DELAY) - prev_count;
 
@@ -209,29 +218,34 @@ module rdm_ra_ctrl_chk #(
     end
 
     a_stamp_ahead :
-    assert property (applied && stamp_rule |->
+    assert property (disable iff (!rst_n || !copied)
+      applied && stamp_rule |->
         stamp_ahead != '0 && 32'(stamp_ahead) <= INJECT_DELAY)
     else $error("rdm_ra_ctrl: carrier %0d applied with its injection sample not ahead", car);
 
     a_inject_first_now :
-    assert property (applied && !stamp_rule && prev_sample |-> due_rise)
+    assert property (disable iff (!rst_n || !copied)
+      applied && !stamp_rule && prev_sample |-> due_rise)
     else $error("rdm_ra_ctrl: carrier %0d missed the sample of its apply cycle", car);
 
     a_inject_first :
-    assert property (open_first |-> due_rise == prev_sample)
+    assert property (disable iff (!rst_n || !copied) open_first |-> due_rise == prev_sample)
     else $error("rdm_ra_ctrl: carrier %0d marker not at the first sample after its apply", car);
 
     a_inject_stamp :
-    assert property (open_stamp |-> due_rise == (prev_sample && prev_count == expect_stamp))
+    assert property (disable iff (!rst_n || !copied)
+      open_stamp |-> due_rise == (prev_sample && prev_count == expect_stamp))
     else $error("rdm_ra_ctrl: carrier %0d marker not at the sample stamped %0h", car, expect_stamp);
 
     a_due_expected :
-    assert property (due_rise |-> open_first || open_stamp ||
+    assert property (disable iff (!rst_n || !copied)
+      due_rise |-> open_first || open_stamp ||
         (applied && !stamp_rule && prev_sample))
     else $error("rdm_ra_ctrl: carrier %0d marker due without an apply", car);
 
     a_idle_after_drain :
-    assert property (car_state == RAP_IDLE && prev_state == RAP_DRAINING |-> !prev_busy)
+    assert property (disable iff (!rst_n || !copied)
+      car_state == RAP_IDLE && prev_state == RAP_DRAINING |-> !prev_busy)
     else $error("rdm_ra_ctrl: carrier %0d left DRAINING with a frame in SIC", car);
 
     a_in_force :
