@@ -157,7 +157,7 @@ SIC reads and writes                                    1 each a cycle
 ======================================================  ====================
 
 Synthesis of each unit alone at NUM_CAR = 4 against the slow corner and a
-16.276 ns clock (``make pnr-synth-ra_fcol``) leaves the collector 1.10 ns
+16.276 ns clock (``make pnr-synth-ra_fcol``) leaves the collector 1.25 ns
 short, on the path from the ``mark.stamp`` input through the start stamp
 adder to a carrier's start stamp register. The input carries the ports'
 6.5 ns input delay. The store meets the clock, and its latest path runs from
