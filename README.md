@@ -353,6 +353,7 @@ pins of its sub-modules, which are proved in their own runs.
 | ra_can_sym | sub-module of ra_can | 3,555 | 413 | +0.774 | +0.614 | +2.014 | +0.194 | 0 | proved |
 | ra_can_rot | sub-module of ra_can_regen | 7,679 | 635 | +5.935 | +0.378 | +7.972 | +0.185 | 0 | proved |
 | ra_can_track | sub-module of ra_can | 9,495 | 636 | +4.845 | +0.430 | +7.532 | +0.187 | 0 | proved |
+| ra_can_est | sub-module of ra_can | 19,190 | 935 | +5.723 | +0.383 | +7.877 | +0.152 | 0 | proved |
 
 Slacks are in ns. ra_fbuf's cells include its 64 two-port 1024×32 macros,
 16.9 mm² of SRAM. The cells of a parent are those of its netlist without
