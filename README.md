@@ -324,9 +324,10 @@ meets 61.44 MHz, one make call per unit on two cores (`PNR_CORES=2`).
   10 to 15 minutes each on a heavily loaded machine). `make pnr-check`
   passed all 30 checks of the five, and `make pnr-eq` proved each of them
   (2 to 23 s).
-- The canceller's pieces are laid out in the same way. Those without a row
-  in the table below are not laid out yet (Known issues of the random-access
-  demodulator).
+- The canceller's seven pieces were laid out from this tree in the same
+  way (`make pnr-layout-ra_can` and so on, 7 to 11 minutes each).
+  `make pnr-check` passed all 42 checks of the seven, and `make pnr-eq`
+  proved each of them (3 to 524 s, the longest for the regenerator).
 
 ra_seq, ra_acc, ra_dem, ra_fbuf and the pieces of the detector and the
 canceller need no setting beyond the reset, and ra_chan, ra_dec and ra_out
@@ -351,6 +352,7 @@ pins of its sub-modules, which are proved in their own runs.
 | ra_can | ra_can, own logic | 2,306 | 811 | +1.192 | +0.411 | +2.185 | +0.161 | 0 | proved |
 | ra_can_regen | ra_can, own logic of the regenerator | 39,971 | 1,246 | +1.237 | +0.387 | +2.208 | +0.179 | 0 | proved |
 | ra_can_sym | sub-module of ra_can | 3,555 | 413 | +0.774 | +0.614 | +2.014 | +0.194 | 0 | proved |
+| ra_front | sub-module of ra_can | 23,781 | 1,080 | +7.843 | +0.405 | +8.743 | +0.171 | 0 | proved |
 | ra_can_rot | sub-module of ra_can_regen | 7,679 | 635 | +5.935 | +0.378 | +7.972 | +0.185 | 0 | proved |
 | ra_can_track | sub-module of ra_can | 9,495 | 636 | +4.845 | +0.430 | +7.532 | +0.187 | 0 | proved |
 | ra_can_est | sub-module of ra_can | 19,190 | 935 | +5.723 | +0.383 | +7.877 | +0.152 | 0 | proved |
@@ -732,9 +734,6 @@ that meet the clock in synthesis are laid out (see Layout).
   sample, and the design injects at the first sample after the frame ends.
 - Two units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
   synthesis from a unit input (−1.11 and −1.03 ns, see Layout).
-- The canceller is laid out piece by piece, and the pieces without a row in
-  the Layout table are not laid out yet, so `make pnr-check` fails on their
-  missing figures.
 - Weak spots of the tests: no case reaches a DROPPED frame, because at the
   channelizer's minimum spacing a 16-slot frame of 128 symbols lasts
   2,621,440 cycles and the longest frame measured 535,526 cycles in SIC
