@@ -332,9 +332,10 @@ meets 61.44 MHz, one make call per unit on two cores (`PNR_CORES=2`).
   10 to 15 minutes each on a heavily loaded machine). `make pnr-check`
   passed all 30 checks of the five, and `make pnr-eq` proved each of them
   (2 to 23 s).
-- The canceller's pieces are laid out in the same way. Those without a row
-  in the table below are not laid out yet (Known issues of the random-access
-  demodulator).
+- The canceller's seven pieces were laid out from this tree in the same
+  way (`make pnr-layout-ra_can` and so on, 7 to 11 minutes each).
+  `make pnr-check` passed all 42 checks of the seven, and `make pnr-eq`
+  proved each of them (3 to 524 s, the longest for the regenerator).
 
 ra_seq, ra_acc, ra_dem, ra_fbuf and the pieces of the detector and the
 canceller need no setting beyond the reset, and ra_chan, ra_dec and ra_out
@@ -359,6 +360,10 @@ pins of its sub-modules, which are proved in their own runs.
 | ra_can | ra_can, own logic | 2,306 | 811 | +1.192 | +0.411 | +2.185 | +0.161 | 0 | proved |
 | ra_can_regen | ra_can, own logic of the regenerator | 39,971 | 1,246 | +1.237 | +0.387 | +2.208 | +0.179 | 0 | proved |
 | ra_can_sym | sub-module of ra_can | 3,555 | 413 | +0.774 | +0.614 | +2.014 | +0.194 | 0 | proved |
+| ra_front | sub-module of ra_can | 23,781 | 1,080 | +7.843 | +0.405 | +8.743 | +0.171 | 0 | proved |
+| ra_can_rot | sub-module of ra_can_regen | 7,679 | 635 | +5.935 | +0.378 | +7.972 | +0.185 | 0 | proved |
+| ra_can_track | sub-module of ra_can | 9,495 | 636 | +4.845 | +0.430 | +7.532 | +0.187 | 0 | proved |
+| ra_can_est | sub-module of ra_can | 19,190 | 935 | +5.723 | +0.383 | +7.877 | +0.152 | 0 | proved |
 
 Slacks are in ns. ra_fbuf's cells include its 64 two-port 1024×32 macros,
 16.9 mm² of SRAM. The cells of a parent are those of its netlist without
@@ -742,9 +747,9 @@ that meet the clock in synthesis are laid out (see Layout).
   remainder (from 363 of 400). Run M5 meets the target at R·C = 80.
 - Two units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
   synthesis from a unit input (−1.25 and −1.04 ns, see Layout).
-- The canceller is laid out piece by piece, and the pieces without a row in
-  the Layout table are not laid out yet, so `make pnr-check` fails on their
-  missing figures.
+- ra_chan is laid out whole with 45,891 cells, above the 40,000 cells of a
+  single layout, and rdm_chan at its reduced size of 32 channels with
+  44,754. Neither has been laid out by its sub-modules.
 - Weak spots of the tests: no case reaches a DROPPED frame, because at the
   channelizer's minimum spacing a 16-slot frame of 128 symbols lasts
   2,621,440 cycles and the longest frame measured 535,526 cycles in SIC
