@@ -52,12 +52,14 @@ ITEMS   += $(foreach u,$(PRESENT),$(foreach b,$(BUILDS),$(u)_$(b)))
 $(foreach u,$(PRESENT),$(foreach b,$(BUILDS),$(eval item_top_$(u)_$(b) := rdm_$(u))$(eval item_par_$(u)_$(b) := $(filter NUM_CH=%,$(PARAMS_$(b))))$(eval item_f_$(u)_$(b) := $(call unit_f,$(u)))$(eval item_chk_$(u)_$(b) := $(wildcard rtl/$(u)/rdm_$(u)_chk.f))$(eval item_alone_$(u)_$(b) := 1)))
 endif
 
-# The random-access demodulator is checked as whole builds.
+# The random-access demodulator is checked as whole builds, with the checkers of the units that it
+# reuses.
 RA_TOP_F          := rtl/common/rdm_ra_common.f rtl/ra_top/rdm_ra_top.f
+RA_REUSED_CHK_F   := $(foreach u,chan dec out,rtl/$(u)/rdm_$(u)_chk.f)
 RA_PARAMS_large   := NUM_CAR=4 POOL_WORDS=2048 RA_BANKS=4
 RA_PARAMS_small   := NUM_CAR=1 POOL_WORDS=512 RA_BANKS=2
 ITEMS             += $(addprefix ra_top_,$(BUILDS))
-$(foreach b,$(BUILDS),$(eval item_top_ra_top_$(b) := rdm_ra_top)$(eval item_par_ra_top_$(b) := $(RA_PARAMS_$(b)))$(eval item_f_ra_top_$(b) := $(RA_TOP_F))$(eval item_chk_ra_top_$(b) := $(wildcard rtl/ra_*/rdm_ra_*_chk.f) formal/rdm_ra_sic_chk.f))
+$(foreach b,$(BUILDS),$(eval item_top_ra_top_$(b) := rdm_ra_top)$(eval item_par_ra_top_$(b) := $(RA_PARAMS_$(b)))$(eval item_f_ra_top_$(b) := $(RA_TOP_F))$(eval item_chk_ra_top_$(b) := $(RA_REUSED_CHK_F) $(wildcard rtl/ra_*/rdm_ra_*_chk.f) formal/rdm_ra_sic_chk.f))
 
 $(RESULTS)/%.missing.result: FORCE
 	@mkdir -p $(@D)

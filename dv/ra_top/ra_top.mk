@@ -6,7 +6,7 @@ RA_PARAMS_small := NUM_CAR=1 POOL_WORDS=512 RA_BANKS=2
 RA_TOP_DIR      := $(BUILD)/ra_top
 RA_CASE_DIR     := $(RA_TOP_DIR)/cases
 RA_SEED         ?= 1
-RA_CHK_F         = $(sort $(wildcard rtl/ra_*/rdm_ra_*_chk.f)) formal/rdm_ra_sic_chk.f
+RA_CHK_F         = $(RA_REUSED_CHK_F) $(sort $(wildcard rtl/ra_*/rdm_ra_*_chk.f)) formal/rdm_ra_sic_chk.f
 RA_MODEL        := $(wildcard dv/model/rdm_model/*.py dv/model/rdm_model/fixed/*.py \
                      dv/model/rdm_model/ra/*.py dv/model/rdm_model/ra/fixed/*.py)
 ra_top_f         = $(wildcard rtl/rdm_ra_$(1).f)
