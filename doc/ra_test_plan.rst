@@ -131,6 +131,12 @@ program per build, the expected packets of each carrier, the sample spacing
 of each build and the drain time. ``truth.txt`` lists the bursts sent and the
 model's frame outcomes.
 
+The harness builds of the top-level cases bind the checkers of the block's
+own units and of the units that it reuses (channelizer, decoder and output
+unit), with every assertion on. A failing assertion stops the run and fails
+the case. The decoder's check that its sink is always ready holds here too,
+because the acceptor is ready whenever the decoder has an item for it.
+
 
 Host-driven cases
 -----------------
