@@ -462,31 +462,22 @@ when a run of either build hits it.
 ========  ======================  ======================  ============  =================
 section   lines                   branches                cover points  measured by
 ========  ======================  ======================  ============  =================
-ra_large  2,472 of 2,501 (98.8%)  1,045 of 1,083 (96.5%)  45 of 46      ``make coverage``
-ra_small  2,464 of 2,501 (98.5%)  1,033 of 1,083 (95.4%)  44 of 46      ``make coverage``
+ra_large  2,699 of 2,747 (98.3%)  1,115 of 1,177 (94.7%)  46 of 47      ``make coverage``
+ra_small  2,691 of 2,747 (98.0%)  1,103 of 1,177 (93.7%)  44 of 47      ``make coverage``
 ========  ======================  ======================  ============  =================
 
-All 46 cover points are hit in one build or the other. The target is 90% of
-lines and of branches in each section. The figures were taken with
-``COV_SECTIONS='ra_large ra_small'``, which runs the block's cases alone. The
-close pair (a known issue) stops at generation and writes no counts, so it is
-listed in dv/known_issues.txt for coverage too.
+All 47 cover points are hit in one build or the other. The target is 90% of
+lines and of branches in each section. The figures come from the coverage
+step of CI on this tree. The close pair (a known issue) stops at generation
+and writes no counts, so it is listed in dv/known_issues.txt for coverage
+too.
 
-The collector's benches were measured with ``make coverage
-COV_SECTIONS=ra_large`` on the RTL before the collector's last-stamp output
-(``cfg.last_stamp``), because the run's harness was built before it. The
-top-level cases and the detector and canceller benches take 190 of the
-collector's 191 lines and 73 of its 74 branches, without a DROPPED frame. The
-one line and branch that they miss is not DROPPED's (the ``dropped`` case does
-not take it), so line and branch coverage cannot show whether DROPPED was
-reached, and only the cover point ``c_drop_dropped`` does. The collector
-benches add the point and the last line and branch, two drop events of one
-carrier in one cycle (a SHORT frame whose restart is a RETUNE frame, met once
-in the ``retune`` case). The section then counts 2,676 of 2,724 lines (98.2%)
-and 1,105 of 1,166 branches (94.8%), against 2,675 and 1,104 without them, and
-46 of its 47 cover points. On the merged tree the collector benches alone take
-all 194 lines and 76 branches of the collector. The small section was not
-measured again.
+The top-level cases take every line and branch of the collector but the one
+where two drop events of one carrier meet in one cycle (a SHORT frame whose
+restart is a RETUNE frame), and they never drop a frame as DROPPED. No line
+or branch belongs to DROPPED alone, so only the cover point
+``c_drop_dropped`` shows that it was reached. The collector benches hit that
+point and take every line and branch of the collector.
 
 The front end's table of interpolation weights is left out of the line
 figures (dv/coverage/exclusions.txt), because the simulator counts the calls

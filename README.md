@@ -139,10 +139,10 @@ and the machine otherwise idle.
 
 | what | result | measured by |
 |---|---|---|
-| `bash .ci/run`, both blocks | 778 passed, 0 failed, 15 known issues as listed, in 43 minutes (20,000 CPU-seconds) | |
+| `bash .ci/run`, both blocks | 859 passed, 0 failed, 13 known issues as listed, in 66 minutes | |
 | lint and formatting, both blocks and both builds | 17 of 17 pass | `make lint` |
 | elaboration check, both blocks and both builds | 8 of 8 pass | `make elab` |
-| unit testbenches, top-level cases of both blocks in both builds, model self-checks, target smoke runs | 549 pass, 4 known failures (the random-access close pair and in-frame retune, each in both builds) | `make test` |
+| unit testbenches, top-level cases of both blocks in both builds, model self-checks, target smoke runs | 629 pass, 2 known failures (the random-access close pair in both builds) | `make test` |
 | line and branch coverage of the demodulator | 99.2% of lines (2,861 of 2,884) and 98.4% of branches (1,195 of 1,215) in each build, 65 of 65 cover points hit | `make coverage` |
 | formal proofs: the demodulator's 22 properties at 4 channels, the random-access block's 11 at 2 carriers and its cover task | 34 of 34 pass, every property unbounded | `make formal` |
 | deliberate test bugs of both blocks | 51 killed, the other 9 waived or proved equivalent (known issues) | `make mutants-ci` |
@@ -452,14 +452,14 @@ in dv/known_issues.txt. The other open points are these.
   again). It does not happen with the other channels silent or sending
   payload over that prefix, so it comes from the other channels' prefixes.
   How it reaches the Doppler estimate was not traced.
-- CI misses its half-hour aim. With both blocks it took 43 minutes on 8
-  cores (about 20,000 CPU-seconds) in a clean run of this tree, against 37
-  minutes for the demodulator alone at the last landing. The coverage step
-  now merges the counts of the runs of `make test` instead of repeating
-  them, which saved about 4,200 CPU-seconds on the demodulator's runs, and
-  the random-access block's mutants run on a build at -O1. The rest is the
-  random-access block's top-level cases, of which 81 run in `make test` on
-  instrumented builds, and its 30 mutants.
+- CI misses its half-hour aim. With both blocks it took 66 minutes on 8
+  cores in a clean run of this tree, against 43 minutes for the tree before
+  the random-access block's injection cases, its reset case, the collector
+  benches and the reused units' checkers in its builds. The coverage step
+  merges the counts of the runs of `make test` instead of repeating them,
+  and the random-access block's mutants run on a build at -O1. Most of the
+  time is the random-access block's top-level cases, of which 97 run in
+  `make test` on instrumented builds, and its 30 mutants.
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
   reading the RTL, not on the checker (see Layout).
@@ -669,27 +669,24 @@ this tree.
 | false deliveries on noise alone | ≤ 1e-5 a slot | none in 76,800 slots of the bit-exact model (the design would take too long), which cannot show the target | `make ra-target-noise RA_TARGET_SCALE=0.25` |
 | worst admitted load, four carriers at 9,600 sym/s, largest I_MAX | no frame dropped | none dropped; the longest frame took 538,442 cycles in SIC against a bound of 10,944,512 | `make ra-worst-load` |
 
-In `make test` on this tree, 79 of the block's 81 top-level results pass
+In `make test` on this tree, 95 of the block's 97 top-level results pass
 bit-exactly against the model and the sent bits, and the close pair fails in
-both builds (below). The 28 runs of the detector and canceller benches and
-the targets' smoke run pass, and so do the 52 results of the collector
-benches (`make test TESTS="ra_fcol ra_fcol_small"`). On the RTL before the
-pipelining and the segment
-rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
+both builds (below). The 28 runs of the detector and canceller benches, the
+52 results of the collector benches and the targets' smoke run pass. The
+random-access builds bind the checkers of the channelizer, decoder and
+output unit as well as their own. On the RTL before the pipelining and the
+segment rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
 pass), the W4 transition and back-to-back frames at the channelizer's minimum
 spacing, which dropped no frame.
 
-`make coverage` gives, for the random-access RTL, 2,675 of 2,724 lines
-(98.2%) and 1,104 of 1,166 branches (94.7%) in the large build, and 2,667 of
-2,724 lines (97.9%) and 1,092 of 1,166 branches (93.7%) in the small one.
-Every one of the block's 46 cover points is hit in at least one build (45 in
-the large, 43 in the small). The points missed in one build need a second
+`make coverage` gives, for the random-access RTL, 2,699 of 2,747 lines
+(98.3%) and 1,115 of 1,177 branches (94.7%) in the large build, and 2,691 of
+2,747 lines (98.0%) and 1,103 of 1,177 branches (93.7%) in the small one.
+Every one of the block's 47 cover points is hit in at least one build (46 in
+the large, 44 in the small). The points missed in one build need a second
 carrier, or a carrier number above the small build's one. The collector
-benches add one line and one branch of the collector, two drop events of one
-carrier in one cycle, and a 47th cover point, a DROPPED frame: `make coverage
-COV_SECTIONS=ra_large` with them, on the RTL before the collector's last-stamp
-output, gives 2,676 of 2,724 lines (98.2%), 1,105 of 1,166 branches (94.8%)
-and 46 of the 47 points in the large build.
+benches take every line and branch of the collector, and they alone reach
+the cover point of a DROPPED frame.
 
 `make formal` proves all 11 properties of the random-access job unbounded
 and reaches its six cover points. `make synth-ra` on this tree gives 331,094
@@ -702,13 +699,6 @@ which was drawn when the detector's pipelining rewrote m56's line. m43 and
 m48 are waived, m47 is proved equivalent with eqy, and m55 is proved
 equivalent from reset with SymbiYosys (dv/known_issues.txt gives each
 reason).
-
-The correlator and the regenerator each take one setting through a flop of
-their own, for their layouts (see Layout). That change came after the runs
-of this section other than `make synth-ra`. With it, both unit benches
-(28 of 28 runs) and six top-level cases of the large build (`lone_9600`,
-`strong_weak`, `twin_frees`, `noise`, `all_carriers` and `edges_full`) were
-run and pass, and the other runs were not repeated.
 
 `make gate-ra` passes on this tree. The synthesized small build (297,044
 cells, macros included, +0.96 ns of setup slack) delivers the burst of
@@ -750,12 +740,15 @@ that meet the clock in synthesis are laid out (see Layout).
 - ra_chan is laid out whole with 45,891 cells, above the 40,000 cells of a
   single layout, and rdm_chan at its reduced size of 32 channels with
   44,754. Neither has been laid out by its sub-modules.
-- Weak spots of the tests: no case reaches a DROPPED frame, because at the
-  channelizer's minimum spacing a 16-slot frame of 128 symbols lasts
-  2,621,440 cycles and the longest frame measured 535,526 cycles in SIC
-  (`make ra-long`); every slot dirty on every pass cannot be reached with
-  decodable traffic, and the worst load keeps 6 of 16 slots dirty in passes 2
-  to 6 while running all eight passes (`make ra-worst-load`). The sequencer's
-  waiting frame and the collector's DROPPED path are reached only by the
-  formal cover task.
+- Weak spots of the tests: no top-level case reaches a DROPPED frame,
+  because at the channelizer's minimum spacing a 16-slot frame of 128
+  symbols lasts 2,621,440 cycles and the longest frame measured 535,526
+  cycles in SIC (`make ra-long`). The collector's testbench reaches it at
+  the collector's ports, but no simulation gives control a DROPPED event or
+  has the sequencer hold a waiting frame, which only the formal cover task
+  reaches. Every slot dirty on every pass cannot be reached with decodable
+  traffic, and the worst load keeps 6 of 16 slots dirty in passes 2 to 6
+  while running all eight passes (`make ra-worst-load`). The injection rule
+  is not pinned at its cycle edges, and a flush while a waiting commit's
+  marker is due is reached by no case (dv/known_issues.txt).
 - Not done yet: the layout of the two units above and the release.
