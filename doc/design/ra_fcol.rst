@@ -16,9 +16,11 @@ channelizer.
 =====  ===============================================================
 stage  work
 =====  ===============================================================
-0      take the item, extend its stamp to 32 bits with ``mark.count``
+0      take the item, extend its stamp to 32 bits with ``mark.count``,
+       register a mark's stamp and the offset of every carrier
 1      start, continue, end or drop the frame of every carrier; the write
-       request of the item's carrier; hand-over and drop slots
+       request of the item's carrier; hand-over and drop slots; load the
+       start stamp of a mark from the cycle before
 2      round and saturate both rails by the frame's shift, drive
        ``wr``, ``store_sat`` and ``frame.done``
 =====  ===============================================================
@@ -27,6 +29,23 @@ Every carrier has its own stage 1 logic with its own 32-bit start comparator,
 so the decision takes no carrier mux. At most one carrier writes in a cycle,
 and the write request is an AND-OR of the carriers. The flush of a carrier
 acts in stage 1 before the item of the same cycle.
+
+No port feeds a 32-bit adder or comparator in the cycle it arrives:
+
+* The stamp of an item is extended as its 16-bit stamp under the high half
+  of ``mark.count``, less one where the item's stamp is above the low half of
+  the count. The high half less one is formed beside that compare, so no
+  carry chain follows it.
+* A mark is registered before its start is formed. In the mark's cycle the
+  collector takes ``mark.stamp``, and every enabled carrier takes its offset
+  from the active set. In the next cycle the carrier loads the sum into its
+  start stamp and its start decision ignores the start being replaced.
+
+The second point relies on the channelizer's latency. The item at stage 1 in
+the cycle after a mark was presented with the mark, and the channelizer never
+presents a DATA item of the marked sample or a later one in the mark's cycle.
+That item therefore cannot meet the new start, frames start on the same items
+as with the mark taken at once, and the checker asserts it.
 
 The frame position is kept as three counters: the address, the sample within
 the slot and the slot. The frame ends when the sample reaches 4·L_S − 1 in
@@ -49,6 +68,7 @@ Per-carrier state
 state                             bits      use
 ================================  ========  ===================================
 latched start, valid              33        next frame's start stamp
+mark offset, mark taken           25        start of a mark, a cycle late
 frame number                      16        given to the next frame started
 retune pending, in collection     2
 stamp of the last stored sample   32        control's injection sample
@@ -64,9 +84,10 @@ The snapshot is kept per bank and not per carrier. The hand-over outputs
 (``done_cfg``, ``done_number``) come from the bank just handed over, and that
 copy cannot change until the sequencer returns the bank. A copy per carrier
 would be overwritten when the next frame starts, which can happen in the
-cycle after the last sample of the previous one. At NUM_CAR = 4 the
-collector synthesizes to 2,684 registers (``make pnr-synth-ra_fcol``), most
-of them the snapshots.
+cycle after the last sample of the previous one. The carriers share one
+32-bit register for the stamp of a mark. At NUM_CAR = 4 the collector
+synthesizes to 2,816 registers (``make pnr-synth-ra_fcol``), most of them
+the snapshots.
 
 Banks and hand-over
 -------------------
@@ -157,10 +178,10 @@ SIC reads and writes                                    1 each a cycle
 ======================================================  ====================
 
 Synthesis of each unit alone at NUM_CAR = 4 against the slow corner and a
-16.276 ns clock (``make pnr-synth-ra_fcol``) leaves the collector 1.25 ns
-short, on the path from the ``mark.stamp`` input through the start stamp
-adder to a carrier's start stamp register. The input carries the ports'
-6.5 ns input delay. The store meets the clock, and its latest path runs from
+16.276 ns clock (``make pnr-synth-ra_fcol``) leaves the collector 2.72 ns of
+slack at 13,805 cells. Its latest path runs from the ``mark.count`` input,
+which carries the ports' 6.5 ns input delay, through the stamp extension to
+the stage 1 stamp. The store meets the clock, and its latest path runs from
 ``sel.user`` to the macro read enable.
 
 Checks
@@ -170,8 +191,9 @@ The bound checkers assert the handshakes and invariants below, and both units
 pass Verilator -Wall, slang and the elaboration check alone at NUM_CAR = 4
 and 1.
 
-* collector: ready out of reset, items only for built carriers, the set of a
-  carrier stable while it is collecting, every stored sample inside a frame
+* collector: ready out of reset, items only for built carriers, no DATA item
+  presented with a mark at or after the start that the mark sets, the set of
+  a carrier stable while it is collecting, every stored sample inside a frame
   in collection, the last stamp equal to the extended stamp of the last
   stored sample and changed only by a store, a bank never written while the
   sequencer holds it, never handed over twice, returned only when held, the

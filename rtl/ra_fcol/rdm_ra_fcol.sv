@@ -18,6 +18,7 @@ module rdm_ra_fcol #(
   localparam int unsigned CAR_IDX_W = (NUM_CAR > 1) ? $clog2(NUM_CAR) : 1;
   localparam int unsigned SAMPLE_W = LS_W + 2;  // sample within a slot
   localparam int unsigned RAIL_W = SAMP_W + 1;  // rounding sum of a rail
+  localparam int unsigned HIGH_W = COUNT_W - STAMP_W;  // count bits above an item's stamp
 
   // INPUT
   logic ready;
@@ -35,12 +36,19 @@ module rdm_ra_fcol #(
   logic        [  COUNT_W-1:0] s1_stamp;
   logic signed [   SAMP_W-1:0] s1_i;
   logic signed [   SAMP_W-1:0] s1_q;
-  logic        [  STAMP_W-1:0] item_age;
+  logic        [   HIGH_W-1:0] count_high;
+  logic        [   HIGH_W-1:0] count_high_less;
+  logic                        count_wrapped;
 
-  // An item is never more than 2^15 samples older than the count, so the low 16 bits of the
-  // difference are its whole age.
-  assign take     = in.valid && ready && 32'(in.hdr.ch) < NUM_CAR;
-  assign item_age = mark.count[STAMP_W-1:0] - in.hdr.stamp;
+  assign take = in.valid && ready && 32'(in.hdr.ch) < NUM_CAR;
+
+  // STAMP EXTENSION
+  // An item is never more than 2^15 samples older than the count, so its stamp gives the low bits
+  // and the count the high bits, less one where the low bits have wrapped since the item. Both
+  // high parts are formed beside the compare, so that no carry chain follows it.
+  assign count_high      = mark.count[COUNT_W-1:STAMP_W];
+  assign count_high_less = count_high - 1'b1;
+  assign count_wrapped   = in.hdr.stamp > mark.count[STAMP_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -50,9 +58,18 @@ module rdm_ra_fcol #(
     end
     s1_data  <= (in.hdr.kind == KIND_DATA);
     s1_car   <= CAR_IDX_W'(in.hdr.ch);
-    s1_stamp <= mark.count - COUNT_W'(item_age);
+    s1_stamp <= {count_wrapped ? count_high_less : count_high, in.hdr.stamp};
     s1_i     <= in.i;
     s1_q     <= in.q;
+  end
+
+  // MARK REGISTER
+  logic [COUNT_W-1:0] mark_stamp;
+
+  always_ff @(posedge clk) begin
+    if (mark.valid) begin
+      mark_stamp <= mark.stamp;
+    end
   end
 
   // CARRIERS
@@ -85,6 +102,8 @@ module rdm_ra_fcol #(
     logic                      item_here;
     logic                      enabled;
     logic                      in_frame;
+    logic                      mark_taken;
+    logic    [   OFFSET_W-1:0] mark_offset;
     logic                      start_valid;
     logic    [    COUNT_W-1:0] start_stamp;
     logic    [    COUNT_W-1:0] start_distance;
@@ -125,8 +144,11 @@ module rdm_ra_fcol #(
     assign in_frame = in_collection && !cfg.flush[car];
 
     // START DECISION
+    // A mark's start is loaded one cycle late, and the start it replaces is ignored in that cycle.
+    // The new start cannot be reached there, because the channelizer presents no data item of the
+    // marked sample or a later one in the cycle of the mark.
     assign start_distance = s1_stamp - start_stamp;
-    assign start_hit      = start_valid && enabled && !start_distance[COUNT_W-1];
+    assign start_hit      = start_valid && enabled && !mark_taken && !start_distance[COUNT_W-1];
     assign retune_now     = retune_pending || cfg.retune[car];
     assign banks_full     = held[0] && held[1];
     assign preferred      = !last_handed;
@@ -150,7 +172,7 @@ module rdm_ra_fcol #(
       end else begin
         if (!enabled) begin
           start_valid <= 1'b0;
-        end else if (mark.valid) begin
+        end else if (mark_taken) begin
           start_valid <= 1'b1;
         end else if (frame_start[car]) begin
           start_valid <= 1'b0;
@@ -184,9 +206,18 @@ module rdm_ra_fcol #(
       end
     end
 
+    // START STAMP
     always_ff @(posedge clk) begin
-      if (enabled && mark.valid) begin
-        start_stamp <= mark.stamp + COUNT_W'(active.offset);
+      if (!rst_n) begin
+        mark_taken <= 1'b0;
+      end else begin
+        mark_taken <= enabled && mark.valid;
+      end
+      if (mark.valid) begin
+        mark_offset <= active.offset;
+      end
+      if (mark_taken) begin
+        start_stamp <= mark_stamp + COUNT_W'(mark_offset);
       end
     end
 

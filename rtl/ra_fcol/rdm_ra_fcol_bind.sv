@@ -7,6 +7,8 @@ bind rdm_ra_fcol rdm_ra_fcol_chk #(
     .in_valid       (in.valid),
     .in_ready       (in.ready),
     .in_hdr         (in.hdr),
+    .mark_valid     (mark.valid),
+    .mark_stamp     (mark.stamp),
     .mark_count     (mark.count),
     .cfg            (cfg.cfg),
     .collecting     (cfg.collecting),

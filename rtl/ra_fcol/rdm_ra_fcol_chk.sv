@@ -7,6 +7,8 @@ module rdm_ra_fcol_chk #(
     input logic                                                    in_valid,
     input logic                                                    in_ready,
     input rdm_pkg::item_hdr_t                                      in_hdr,
+    input logic                                                    mark_valid,
+    input logic                      [       rdm_pkg::COUNT_W-1:0] mark_stamp,
     input logic                      [       rdm_pkg::COUNT_W-1:0] mark_count,
     input rdm_ra_pkg::ra_cfg_t                                     cfg            [NUM_CAR],
     input logic                      [                NUM_CAR-1:0] collecting,
@@ -84,6 +86,11 @@ module rdm_ra_fcol_chk #(
     item_count <= {mark_count, item_count[0:1]};
   end
 
+  // Extended stamp of the item presented now
+  logic [COUNT_W-1:0] item_now;
+
+  assign item_now = mark_count - COUNT_W'(STAMP_W'(mark_count[STAMP_W-1:0] - in_hdr.stamp));
+
   // PER CARRIER
   for (genvar car = 0; car < NUM_CAR; car++) begin : g_car
     logic [1:0] seq_held;  // banks the sequencer was given and has not returned
@@ -108,6 +115,8 @@ module rdm_ra_fcol_chk #(
     logic [COUNT_W-1:0] last_seen;
     logic [COUNT_W-1:0] seen_before;
     logic [1:0] frame_open;  // in collection one and two cycles back
+    logic [COUNT_W-1:0] mark_start;
+    logic [COUNT_W-1:0] mark_gap;
 
     // Arrays are copied into plain signals for the sampled-value functions.
     assign car_cfg    = cfg[car];
@@ -117,6 +126,8 @@ module rdm_ra_fcol_chk #(
     assign write_here = wr_valid && 32'(wr_car) == car;
     assign drop_here  = drop_valid && 32'(drop_car) == car;
     assign frame_len  = 4 * 32'(done_cfg[car].num_slots) * 32'(done_cfg[car].slot_len);
+    assign mark_start = mark_stamp + COUNT_W'(car_cfg.offset);
+    assign mark_gap   = item_now - mark_start;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -191,6 +202,12 @@ module rdm_ra_fcol_chk #(
     a_last_stamp_held :
     assert property (last_seen != seen_before |-> write_here)
     else $error("rdm_ra_fcol: carrier %0d last stamp changed without a stored sample", car);
+
+    // MARK LATENCY
+    a_mark_ahead :
+    assert property (mark_valid && car_cfg.enable && in_valid && 32'(in_hdr.ch) == car &&
+        in_hdr.kind == KIND_DATA |-> mark_gap[COUNT_W-1])
+    else $error("rdm_ra_fcol: carrier %0d item presented at or after its mark's start", car);
 
     // BANK OWNERSHIP
     a_handed_once :
