@@ -422,6 +422,10 @@ retune         commits of frequency and bank, retunes with a frame's first
                disabled (its number held at zero) and enabled again
 long_offset    offsets longer than the free part of a mark period of 9/8 of a
                frame; every frame collected and none SHORT (review W1)
+mark_at_start  a mark with the item that meets a carrier's latched start, four
+               times a carrier, items 1 to 3 cycles apart; the mark replaces
+               the start, that item starts nothing and a later item meets the
+               new one
 full_bank      one carrier at N_S = 16, L_S = 128, so a frame fills its bank to
                the last address
 saturation     storage shifts 0, 15 and others with samples at the rails

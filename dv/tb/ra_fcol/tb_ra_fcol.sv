@@ -122,8 +122,10 @@ module tb_ra_fcol #(
   int arm_flush_at          [NUM_CAR];  // address reached in collection, -1 off
   bit arm_release_at_start  [NUM_CAR];
   bit arm_release_before    [NUM_CAR];
+  bit arm_mark_at_start     [NUM_CAR];
   int hits_release_at_start;
   int hits_release_before;
+  int hits_mark_at_start;
   int hits_flush_last;
   int hits_flush_first;
   int hits_retune_first;
@@ -543,6 +545,14 @@ module tb_ra_fcol #(
         end else begin
           in_if.hdr.kind  = KIND_DATA;
           in_if.hdr.stamp = STAMP_W'(next_item[chosen]);
+          if (arm_mark_at_start[chosen] && accept && !mark_if.valid && starts_next(
+                  chosen, next_item[chosen]
+              )) begin
+            mark_if.valid = 1'b1;
+            mark_if.stamp = sample_count;
+            arm_mark_at_start[chosen] = 1'b0;
+            hits_mark_at_start++;
+          end
           if (arm_release_before[chosen] && holding[chosen].size() == 2 &&
               !frame_if.release_bank[chosen] && starts_next(
                   chosen, next_item[chosen]
@@ -696,6 +706,7 @@ module tb_ra_fcol #(
       arm_flush_first[k] = 1'b0;
       arm_retune_first[k] = 1'b0;
       arm_flush_at[k] = -1;
+      arm_mark_at_start[k] = 1'b0;
     end
   endtask
 
@@ -877,6 +888,31 @@ module tb_ra_fcol #(
     require(model.status_count[FST_SHORT] == 0, "no SHORT frame");
   endtask
 
+  // A mark comes with the item that meets a carrier's latched start, so it replaces that start and
+  // the item starts nothing. A later item meets the new start. Items come close together, so that
+  // the count waits seldom and a sample is often accepted with the item.
+  task automatic case_mark_at_start();
+    int limit;
+    gap_min = 1;
+    gap_max = 3;
+    enable_all(2, 48, 0);
+    set_mark_period_frames(1, 1);
+    start_marks();
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < NUM_CAR; k++) begin
+        arm_mark_at_start[k] = 1'b1;
+        limit = 0;
+        while (arm_mark_at_start[k]) begin
+          run_cycles(1);
+          limit++;
+          if (limit > RUN_LIMIT) $fatal(1, "%s: no item met carrier %0d's start", case_name, k);
+        end
+        run_frames(1, k);
+      end
+    end
+    require(hits_mark_at_start == 4 * NUM_CAR, "a mark with the item at its start");
+  endtask
+
   // Full-size frames of one carrier: N_S = 16 and L_S = 128 fill the bank to its last address.
   task automatic case_full_bank();
     gap_min = 1;
@@ -1028,6 +1064,7 @@ module tb_ra_fcol #(
     hits_flush_mid = 0;
     hits_release_at_start = 0;
     hits_release_before = 0;
+    hits_mark_at_start = 0;
     flushes_idle = 0;
     quiet_after_reset = 0;
     force_mark = 1'b0;
@@ -1068,6 +1105,7 @@ module tb_ra_fcol #(
       "flush": case_flush();
       "retune": case_retune();
       "long_offset": case_long_offset();
+      "mark_at_start": case_mark_at_start();
       "full_bank": case_full_bank();
       "saturation": case_saturation();
       "wrap": case_wrap();
