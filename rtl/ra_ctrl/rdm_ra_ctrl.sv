@@ -44,15 +44,35 @@ module rdm_ra_ctrl #(
   logic [31:0] sample_count;
   logic        mark_reg;
 
-  rdm_ra_ctrl_counter #(
-      .INC_W(1)
-  ) u_sample_count (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .increment(sched.sample_valid),
-      .count    (sample_count)
-  );
+  // The count is the stamp of the sample accepted in the same cycle, so its increment cannot wait
+  // a cycle like that of the event counters. A register holds the carry into each bit instead,
+  // and the carries of the next count are formed from registers alone, so the late
+  // sched.sample_valid only enables the flops. Written as an add under an enable, the count is
+  // synthesized with the enable at the start of the carry chain.
+  logic [31:0] sample_carry;  // every lower bit of sample_count is one
+  logic [31:0] sample_next;
+  logic [31:0] carry_next;
+
+  assign sample_next = sample_count ^ sample_carry;
+
+  always_comb begin
+    logic lower_ones;
+    lower_ones = 1'b1;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      carry_next[bit_index] = lower_ones;
+      lower_ones = lower_ones && sample_next[bit_index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_count <= '0;
+      sample_carry <= 32'd1;
+    end else if (sched.sample_valid) begin
+      sample_count <= sample_next;
+      sample_carry <= carry_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -34,6 +34,8 @@ module rdm_ra_ctrl_chk #(
     input logic [rdm_pkg::CH_W-1:0] inject_ch,
     input logic sample_valid,
     input logic [rdm_pkg::COUNT_W-1:0] sample_count,
+    input logic [rdm_pkg::COUNT_W-1:0] sample_carry,
+    input logic overrun,
     input logic mark_valid,
     input logic [rdm_ra_ctrl_pkg::PAGE_CNT_W-1:0] in_force[NUM_CAR],
     input logic misorder,
@@ -44,8 +46,17 @@ module rdm_ra_ctrl_chk #(
     input logic [rdm_ra_pkg::CAR_W-1:0] drop_car,
     input logic accept_valid,
     input logic [rdm_ra_pkg::CAR_W-1:0] accept_car,
+    input rdm_ra_pkg::acc_outcome_e accept_outcome,
     input logic cancel_valid,
     input logic [rdm_ra_pkg::CAR_W-1:0] cancel_car,
+    input logic store_sat_valid,
+    input logic [rdm_ra_pkg::CAR_W-1:0] store_sat_car,
+    input logic sub_sat_valid,
+    input logic [rdm_ra_pkg::CAR_W-1:0] sub_sat_car,
+    input logic deliver_valid,
+    input logic [rdm_pkg::CH_W-1:0] deliver_ch,
+    input logic sink_drop_valid,
+    input logic [rdm_pkg::CH_W-1:0] sink_drop_ch,
     input logic cmd_valid,
     input logic [IDX_W-1:0] cmd_car,
     input logic cmd_flush
@@ -294,6 +305,132 @@ module rdm_ra_ctrl_chk #(
                    (accept_valid -> 32'(accept_car) < NUM_CAR) &&
                    (cancel_valid -> 32'(cancel_car) < NUM_CAR))
   else $error("rdm_ra_ctrl: event of a carrier at or above NUM_CAR");
+
+  // SAMPLE COUNTER
+  // The count is kept with the carry into each of its bits, formed a cycle ahead.
+  logic               sample_copied;
+  logic               prev_valid;
+  logic [COUNT_W-1:0] prev_sample_count;
+
+  always_ff @(posedge clk) begin
+    sample_copied     <= rst_n;
+    prev_valid        <= sample_valid;
+    prev_sample_count <= sample_count;
+  end
+
+  a_sample_carry :
+  assert property ((sample_count ^ sample_carry) == sample_count + COUNT_W'(1))
+  else $error("rdm_ra_ctrl: sample counter carries do not match the count %0h", sample_count);
+
+  a_sample_count :
+  assert property (disable iff (!rst_n || !sample_copied)
+    sample_count == prev_sample_count + COUNT_W'(prev_valid))
+  else $error("rdm_ra_ctrl: sample count %0h does not follow the accepted samples", sample_count);
+
+  // COUNTERS SEEN BY THE HOST
+  // Each counter is kept here as the interface states it: an event counts in the cycle it
+  // reaches control, and a clear leaves the count at the increment of its own cycle. A read must
+  // return the value of the first cycle of its access phase. Because the unit adds events a cycle
+  // late, the cases at risk are a read or a clear that meets an event in that cycle or the one
+  // before.
+  localparam int unsigned INDEX_W = $clog2(NUM_COUNTERS);
+
+  logic access_open;  // an access phase has started and not completed
+  logic first_access;
+  logic [CAR_W-1:0] addr_car;
+  logic [CAR_WORD_W-1:0] addr_word;
+  logic [INDEX_W-1:0] addr_index;
+  logic addr_counter;
+  logic addr_overrun;
+  logic clear_counter;
+  logic clear_overrun;
+  logic [1:0] event_step[NUM_CAR][NUM_COUNTERS];
+  logic [31:0] host_count[NUM_CAR][NUM_COUNTERS];
+  logic [31:0] host_overrun;
+  logic read_open;
+  logic [31:0] read_expect;
+
+  assign first_access = psel && penable && !access_open;
+  assign addr_car = paddr[CAR_WORD_W+2+:CAR_W];
+  assign addr_word = paddr[CAR_WORD_W+1:2];
+  assign addr_index = INDEX_W'(addr_word - RC_FIRST_COUNTER);
+  assign addr_counter = (paddr[15:CAR_WORD_W+CAR_W+2] == 6'b01_0000) &&
+      (32'(addr_car) < NUM_CAR) && (addr_word >= RC_FIRST_COUNTER) &&
+      (32'(addr_word - RC_FIRST_COUNTER) < NUM_COUNTERS);
+  assign addr_overrun = paddr[15:2] == 14'(RG_OVERRUN_COUNT);
+  assign clear_counter = first_access && pwrite && (pstrb == 4'hF) && addr_counter;
+  assign clear_overrun = first_access && pwrite && (pstrb == 4'hF) && addr_overrun;
+
+  always_comb begin
+    for (int car = 0; car < NUM_CAR; car++) begin
+      logic accept_here;
+      accept_here = accept_valid && 32'(accept_car) == car;
+      event_step[car][CNT_FRAMES] = 2'(frame_valid && 32'(frame_car) == car);
+      event_step[car][CNT_FRAMES_DROPPED] = 2'(drop_valid && 32'(drop_car) == car);
+      event_step[car][CNT_CANDIDATES] = 2'(accept_here);
+      event_step[car][CNT_BURSTS] = 2'(deliver_valid && 32'(deliver_ch) == car);
+      event_step[car][CNT_ERRORS] = 2'(accept_here &&
+                                       (accept_outcome == ACC_CRC || accept_outcome == ACC_HEADER));
+      event_step[car][CNT_DUPLICATES] = 2'(accept_here && accept_outcome == ACC_DUP);
+      event_step[car][CNT_CANCELLATIONS] = 2'(cancel_valid && 32'(cancel_car) == car);
+      event_step[car][CNT_SINK_DROPS] = 2'(sink_drop_valid && 32'(sink_drop_ch) == car);
+      event_step[car][CNT_SATURATIONS] = 2'(store_sat_valid && 32'(store_sat_car) == car) +
+          2'(sub_sat_valid && 32'(sub_sat_car) == car);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_open  <= 1'b0;
+      host_overrun <= '0;
+      read_open    <= 1'b0;
+      read_expect  <= '0;
+      for (int car = 0; car < NUM_CAR; car++) begin
+        for (int index = 0; index < NUM_COUNTERS; index++) begin
+          host_count[car][index] <= '0;
+        end
+      end
+    end else begin
+      if (pready) begin
+        access_open <= 1'b0;
+      end else if (psel && penable) begin
+        access_open <= 1'b1;
+      end
+
+      for (int car = 0; car < NUM_CAR; car++) begin
+        for (int index = 0; index < NUM_COUNTERS; index++) begin
+          if (clear_counter && 32'(addr_car) == car && 32'(addr_index) == index) begin
+            host_count[car][index] <= 32'(event_step[car][index]);
+          end else begin
+            host_count[car][index] <= host_count[car][index] + 32'(event_step[car][index]);
+          end
+        end
+      end
+      host_overrun <= (clear_overrun ? '0 : host_overrun) + 32'(overrun);
+
+      if (pready) begin
+        read_open <= 1'b0;
+      end
+      if (first_access && !pwrite && (addr_counter || addr_overrun)) begin
+        read_open <= 1'b1;
+        for (int car = 0; car < NUM_CAR; car++) begin
+          for (int index = 0; index < NUM_COUNTERS; index++) begin
+            if (addr_counter && 32'(addr_car) == car && 32'(addr_index) == index) begin
+              read_expect <= host_count[car][index];
+            end
+          end
+        end
+        if (addr_overrun) begin
+          read_expect <= host_overrun;
+        end
+      end
+    end
+  end
+
+  a_counter_read :
+  assert property (pready && read_open |-> !pslverr && prdata == read_expect)
+  else
+    $error("rdm_ra_ctrl: counter read %0h, its first access cycle held %0h", prdata, read_expect);
 
   // INTERRUPT
   a_irq_level :

@@ -53,7 +53,7 @@ module rdm_ra_ctrl_count #(
   localparam int unsigned INDEX_W = $clog2(NUM_COUNTERS);
 
   for (genvar car = 0; car < NUM_CAR; car++) begin : g_car
-    logic [1:0] increment   [NUM_COUNTERS];
+    logic [1:0] step        [NUM_COUNTERS];
     logic       frame_here;
     logic       drop_here;
     logic       accept_here;
@@ -64,16 +64,16 @@ module rdm_ra_ctrl_count #(
 
     // EVENTS
     always_comb begin
-      increment[CNT_FRAMES] = 2'(frame_here);
-      increment[CNT_FRAMES_DROPPED] = 2'(drop_here);
-      increment[CNT_CANDIDATES] = 2'(accept_here);
-      increment[CNT_BURSTS] = 2'(deliver_valid && (deliver_ch == CH_W'(car)));
-      increment[CNT_ERRORS] = 2'(accept_here && (accept_outcome inside {ACC_CRC, ACC_HEADER}));
-      increment[CNT_DUPLICATES] = 2'(accept_here && (accept_outcome == ACC_DUP));
-      increment[CNT_CANCELLATIONS] = 2'(cancel_valid && (cancel_car == CAR_W'(car)));
-      increment[CNT_SINK_DROPS] = 2'(sink_drop_valid && (sink_drop_ch == CH_W'(car)));
-      increment[CNT_SATURATIONS]    = 2'(store_sat_valid && (store_sat_car == CAR_W'(car))) +
-                                      2'(sub_sat_valid && (sub_sat_car == CAR_W'(car)));
+      step[CNT_FRAMES] = 2'(frame_here);
+      step[CNT_FRAMES_DROPPED] = 2'(drop_here);
+      step[CNT_CANDIDATES] = 2'(accept_here);
+      step[CNT_BURSTS] = 2'(deliver_valid && (deliver_ch == CH_W'(car)));
+      step[CNT_ERRORS] = 2'(accept_here && (accept_outcome inside {ACC_CRC, ACC_HEADER}));
+      step[CNT_DUPLICATES] = 2'(accept_here && (accept_outcome == ACC_DUP));
+      step[CNT_CANCELLATIONS] = 2'(cancel_valid && (cancel_car == CAR_W'(car)));
+      step[CNT_SINK_DROPS] = 2'(sink_drop_valid && (sink_drop_ch == CH_W'(car)));
+      step[CNT_SATURATIONS] = 2'(store_sat_valid && (store_sat_car == CAR_W'(car))) +
+                              2'(sub_sat_valid && (sub_sat_car == CAR_W'(car)));
     end
 
     // COUNTERS
@@ -81,11 +81,11 @@ module rdm_ra_ctrl_count #(
       rdm_ra_ctrl_counter #(
           .INC_W(2)
       ) u_counter (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (clear_valid && clear_car == IDX_W'(car) && clear_index == INDEX_W'(index)),
-          .increment(increment[index]),
-          .count    (counts[car][index])
+          .clk  (clk),
+          .rst_n(rst_n),
+          .clear(clear_valid && clear_car == IDX_W'(car) && clear_index == INDEX_W'(index)),
+          .step (step[index]),
+          .count(counts[car][index])
       );
     end
 

@@ -202,7 +202,6 @@ module rdm_ra_ctrl_regs #(
   logic                [   BOUND_W-1:0] sel_bound;
   ra_reg_last_frame_t                   sel_last_frame;
   ra_reg_last_counts_t                  sel_last_counts;
-  logic                [          31:0] sel_count;
 
   always_comb begin
     sel_state       = RAP_IDLE;
@@ -218,7 +217,6 @@ module rdm_ra_ctrl_regs #(
     sel_bound       = '0;
     sel_last_frame  = '0;
     sel_last_counts = '0;
-    sel_count       = '0;
     for (int car = 0; car < NUM_CAR; car++) begin
       if (car_idx == IDX_W'(car)) begin
         sel_state       = state[car];
@@ -233,11 +231,6 @@ module rdm_ra_ctrl_regs #(
         sel_bound       = active_bound[car];
         sel_last_frame  = last_frame[car];
         sel_last_counts = last_counts[car];
-        for (int index = 0; index < NUM_COUNTERS; index++) begin
-          if (counter_index == INDEX_W'(index)) begin
-            sel_count = counts[car][index];
-          end
-        end
       end
       if (cmd_idx == IDX_W'(car)) begin
         sel_cmd_state = state[car];
@@ -302,6 +295,40 @@ module rdm_ra_ctrl_regs #(
   assign clear_car   = car_idx;
   assign clear_index = counter_index;
 
+  // COUNTER READS
+  // The counters add an event a cycle after it reaches control, so a read takes the count in the
+  // second cycle of its access phase, where it holds exactly the events from before the first.
+  // PRDATA then comes from the counter through a select registered in the first cycle.
+  logic               is_counter_read;
+  logic               is_overrun_read;
+  logic               done_counter;  // PREADY of a counter read
+  logic               done_overrun;
+  logic [  IDX_W-1:0] read_car;
+  logic [INDEX_W-1:0] read_index;
+  logic [       31:0] read_count;
+
+  assign is_counter_read = !refused && !setup_write && (area == AREA_CARRIER) && is_counter;
+  assign is_overrun_read = !refused && !setup_write && (area == AREA_GLOBAL) &&
+                           (global_word == RG_OVERRUN_COUNT);
+
+  always_ff @(posedge clk) begin
+    if (access) begin
+      read_car   <= car_idx;
+      read_index <= counter_index;
+    end
+  end
+
+  always_comb begin
+    read_count = '0;
+    for (int car = 0; car < NUM_CAR; car++) begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (read_car == IDX_W'(car) && read_index == INDEX_W'(index)) begin
+          read_count = counts[car][index];
+        end
+      end
+    end
+  end
+
   // REQUEST REGISTERS
   logic                 req_write;
   // verilator lint_off UNUSEDSIGNAL
@@ -340,15 +367,19 @@ module rdm_ra_ctrl_regs #(
   // APB SEQUENCE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      apb_state   <= ST_IDLE;
-      req_command <= 1'b0;
-      cmd_accept  <= 1'b0;
-      done_error  <= 1'b0;
-      done_rdata  <= '0;
+      apb_state    <= ST_IDLE;
+      req_command  <= 1'b0;
+      cmd_accept   <= 1'b0;
+      done_error   <= 1'b0;
+      done_rdata   <= '0;
+      done_counter <= 1'b0;
+      done_overrun <= 1'b0;
     end else begin
       case (apb_state)
         ST_IDLE: begin
-          cmd_accept <= 1'b0;
+          cmd_accept   <= 1'b0;
+          done_counter <= access && is_counter_read;
+          done_overrun <= access && is_overrun_read;
           if (access) begin
             req_command <= is_command && !refused;
             done_error  <= refused;
@@ -383,8 +414,10 @@ module rdm_ra_ctrl_regs #(
         end
 
         default: begin
-          cmd_accept <= 1'b0;
-          apb_state  <= ST_IDLE;
+          cmd_accept   <= 1'b0;
+          done_counter <= 1'b0;
+          done_overrun <= 1'b0;
+          apb_state    <= ST_IDLE;
         end
       endcase
     end
@@ -392,7 +425,17 @@ module rdm_ra_ctrl_regs #(
 
   assign pready  = (apb_state == ST_DONE);
   assign pslverr = pready && done_error;
-  assign prdata  = pready ? done_rdata : '0;
+
+  always_comb begin
+    prdata = '0;
+    if (done_counter) begin
+      prdata = read_count;
+    end else if (done_overrun) begin
+      prdata = overrun_count;
+    end else if (pready) begin
+      prdata = done_rdata;
+    end
+  end
 
   assign cmd_valid = pready && cmd_accept;
   assign cmd_car   = req_car;
@@ -421,20 +464,17 @@ module rdm_ra_ctrl_regs #(
     quota.held        = sel_held;
     if (area == AREA_GLOBAL) begin
       case (global_word)
-        RG_ID:            value = RA_ID;
-        RG_BUILD:         value = build;
-        RG_IRQ_STATUS:    value = 32'(irq_status);
-        RG_IRQ_ENABLE:    value = 32'(irq_enable);
-        RG_SAMPLE_COUNT:  value = sample_count;
-        RG_PAGES_USED:    value = 32'(pages_used);
-        RG_OVERRUN_COUNT: value = overrun_count;
-        default:          value = '0;
+        RG_ID:           value = RA_ID;
+        RG_BUILD:        value = build;
+        RG_IRQ_STATUS:   value = 32'(irq_status);
+        RG_IRQ_ENABLE:   value = 32'(irq_enable);
+        RG_SAMPLE_COUNT: value = sample_count;
+        RG_PAGES_USED:   value = 32'(pages_used);
+        default:         value = '0;  // OVERRUN_COUNT is read from the counter
       endcase
     end else if (area == AREA_SHADOW) begin
       value = shadow_rdata;
-    end else if (is_counter) begin
-      value = sel_count;
-    end else begin
+    end else if (!is_counter) begin
       case (car_word)
         RC_STATE:       value = status;
         RC_QUOTA:       value = quota;
@@ -487,11 +527,11 @@ module rdm_ra_ctrl_regs #(
   rdm_ra_ctrl_counter #(
       .INC_W(1)
   ) u_overrun_count (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (global_write && global_word == RG_OVERRUN_COUNT),
-      .increment(overrun_event),
-      .count    (overrun_count)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(global_write && global_word == RG_OVERRUN_COUNT),
+      .step (overrun_event),
+      .count(overrun_count)
   );
 
 endmodule
