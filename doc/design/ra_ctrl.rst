@@ -71,6 +71,46 @@ pages and, in PENDING, the shadow quota. We compare the four terms pairwise
 side by side instead of chaining maxima through ``in_force``, because the
 chain and the sum missed the clock by 0.7 ns.
 
+Counters
+--------
+
+The event inputs of the counters come from other units' registers, and the
+unit constraints give them 6.5 ns of the cycle. A 32-bit carry chain behind
+that does not fit, so every per-carrier counter and OVERRUN_COUNT registers
+its increment and adds it in the next cycle. A count therefore lags its
+events by one cycle, and we take a counter read in the second cycle of the
+access phase instead of the first. There the count holds exactly the events
+from before the first access cycle, which is the rule of the interface. The
+carrier and counter are selected from registers loaded in the first cycle,
+and PRDATA comes from the counter through that select, with no adder on the
+read path. Access lengths do not change.
+
+A clear in the first access cycle zeroes the count and also drops the
+registered increment, whose event came the cycle before. The increment of the
+clear cycle is added in the next cycle, so the count becomes that increment.
+The cases at the edge, for an access whose first access-phase cycle is A:
+
+=========================  ==========================================
+event reaches control      outcome
+=========================  ==========================================
+cycle A − 1, read in A     counted in the read (added at the end of A)
+cycle A, read in A         not counted in the read
+cycle A − 1, clear in A    cleared
+cycle A, clear in A        the count becomes its increment
+=========================  ==========================================
+
+SAMPLE_COUNT cannot lag, because it stamps the sample accepted in the same
+cycle (``mark.stamp``, ``sched.sample_count``). It keeps a second register
+with the carry into each bit of the count, formed from the two registers
+alone, so ``sched.sample_valid`` only enables their 64 flops. Written as an
+add under an enable, the count is synthesized with the enable at the start of
+the carry chain.
+
+Unit synthesis at four carriers (``make pnr-synth-ra_ctrl``) meets the clock
+with 1.55 ns to spare. The worst path runs from ``out_ctl.held`` through the
+PAGES_USED sum, which stays in one cycle because the specification takes
+PAGES_USED one cycle before the read.
+
 Apply
 -----
 
@@ -89,9 +129,8 @@ A changed channelizer field sends a marker under one of two rules:
   128 samples ahead, so we keep only the low 8 bits of e + 128 and compare
   them with the low 8 bits of the sample counter. The first match is the
   injection sample. Both sides are registers, so the compare adds only an AND
-  with ``sched.sample_valid`` before ``inject_due``. The sample counter's
-  increment from ``sched.sample_valid`` has little slack in unit synthesis,
-  and a 32-bit compare on every carrier loads the counter past the clock.
+  with ``sched.sample_valid`` before ``inject_due``, and no carrier needs a
+  32-bit compare on the sample counter.
 * A flush, and a commit that saw no frame, issue the marker at the first
   accepted sample from the apply cycle on.
 
@@ -126,10 +165,19 @@ frame in collection while pending, and asserts that ``inject_due`` rises in
 exactly the cycle after the sample that the rule names, never at another
 time, and that at a waited apply the sample stamped e + 128 is still ahead.
 
+For the counters it keeps a model of each one as the interface states it,
+counting every event in the cycle it reaches control, and asserts that a read
+of a counter or of OVERRUN_COUNT returns the model's value of its first
+access cycle. It also asserts that the sample counter's carry register
+matches the count and that the count steps by the accepted samples.
+
 What was run on the unit alone: Verilator -Wall and slang at NUM_CAR = 4 and
 1 with the checker bound, the elaboration check at both builds through a
 wrapper that sizes the interfaces for the build, and a smoke test in both
 simulators (register reads and writes, APB errors, a refused and an accepted
 commit, the apply at a frame boundary, the marker, a refusal by the active
 bound, a flush, counters). Admission has no unit testbench. The top-level
-tests cover it.
+tests cover it. The counter rules were also run on the unit alone with
+random events on every counter input against random counter reads and clears
+and short resets, with the checker bound (five seeds of about 15,000 reads
+and 5,000 clears each in Verilator). That bench is not kept in the tree.
