@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Check the layout reports of each unit against the sign-off targets."""
+"""Check the synthesis and layout reports of each unit against the sign-off targets."""
+import math
 import re
 import sys
 from pathlib import Path
@@ -22,7 +23,41 @@ def figures(reports):
     return values, ""
 
 
+def worst_setup(report):
+    if not report.exists():
+        return None, f"missing {report}"
+    # The setup figure is written first, and a hold figure would carry the same words.
+    for line in report.read_text().splitlines():
+        if line.startswith("worst slack"):
+            fields = line.split()
+            unparsed = f"unparsed line in {report}: {line!r}"
+            try:
+                slack = float(fields[2])
+            except (IndexError, ValueError):
+                return None, unparsed
+            # An infinite slack means that no path was timed.
+            if not math.isfinite(slack):
+                return None, unparsed
+            return slack, f"worst_slack={fields[2]}"
+    return None, f"no worst slack in {report}"
+
+
+def check_synthesis(build, bounds):
+    passed = failed = 0
+    for item in bounds:
+        unit, _, bound = item.partition("=")
+        slack, text = worst_setup(build / unit / "synth" / "slack.rpt")
+        verdict = slack is not None and slack >= float(bound)
+        print(f"pnr/{unit}/synth_setup {'PASS' if verdict else 'FAIL'} {text} bound={bound}")
+        passed += verdict
+        failed += not verdict
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not bounds else 0
+
+
 def main():
+    if sys.argv[1] == "--synth":
+        return check_synthesis(Path(sys.argv[2]), sys.argv[3:])
     build, units = Path(sys.argv[1]), sys.argv[2:]
     checks = [("routed_nets", ("unrouted_nets", "wiring_faults"), lambda v: v == 0),
               ("drc", ("drc_violations",), lambda v: v == 0)]

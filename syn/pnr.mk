@@ -91,12 +91,20 @@ pnr_results      = $(PNR_DIR)/$(1)/flow/$(call pnr_flow_results,$(1))
 pnr_evert = EVERT_TOP='$(1)' EVERT_CELLS='$(2)' EVERT_IN='$(3)' EVERT_BOXES='$(4)' EVERT_OUT='$(5)' \
             EVERT_LIBS='$(STDCELL_SLOW) $(SRAM_SLOW_LIBS)' EVERT_CLOCK=clk yosys -q -c syn/evert.tcl
 
-.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
+# Worst setup slack in ns that the synthesis of each unit must reach, 0 unless given here.
+# ra_fcol and ra_ctrl miss the clock from a unit input. Until their RTL meets it, each is held to
+# the slack it had when that was first listed, and its line here goes once it meets the clock.
+pnr_synth_bound_ra_fcol := -1.11
+pnr_synth_bound_ra_ctrl := -1.03
+pnr_synth_check = python3 syn/check_pnr.py --synth $(PNR_DIR) \
+                  $(foreach u,$(1),$(u)=$(or $(pnr_synth_bound_$(u)),0))
+
+.PHONY: pnr pnr-synth pnr-synth-check pnr-layout pnr-check pnr-eq
 
 # A unit whose layout stops is reported by the checks, which find its figures missing.
 pnr:
 	@$(MAKE) --no-print-directory -k pnr-layout || true
-	@$(MAKE) --no-print-directory -k pnr-check pnr-eq
+	@$(MAKE) --no-print-directory -k pnr-synth-check pnr-check pnr-eq
 
 define pnr_rules
 # Synthesis of the unit
@@ -131,12 +139,20 @@ $(RESULTS)/pnr/$(1).eq.result: FORCE
 	  $(call pnr_results,$(1))/6_final.v,$(PNR_DIR)/$(1)/synth/stages,$(call pnr_params,$(1)),\
 	  $(STDCELL_SLOW) $(SRAM_SLOW_LIBS),$(call pnr_source_args,$(1)),$(pnr_boxes_$(1)))
 
+.PHONY: pnr-synth-$(1)
 pnr-synth-$(1): $(call pnr_netlist,$(1))
+	@$(call pnr_synth_check,$(1))
+
 pnr-layout-$(1): $(PNR_DIR)/$(1)/layout.done
 endef
 $(foreach u,$(PNR_ALL_UNITS) $(PNR_WHOLE_UNITS),$(eval $(call pnr_rules,$(u))))
 
 pnr-synth: $(foreach u,$(PNR_ALL_UNITS),$(call pnr_netlist,$(u)))
+	@$(call pnr_synth_check,$(PNR_ALL_UNITS))
+
+pnr-synth-check:
+	@$(call pnr_synth_check,$(PNR_ALL_UNITS))
+
 pnr-layout: $(foreach u,$(PNR_ALL_UNITS),$(PNR_DIR)/$(u)/layout.done)
 
 pnr-check:
