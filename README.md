@@ -316,6 +316,10 @@ delay line falls under the macro size and it grows to 70,658 cells.
 
 We lay out only the units whose unit synthesis (`make pnr-synth-ra_UNIT`)
 meets 61.44 MHz, one make call per unit on two cores (`PNR_CORES=2`).
+`make pnr-synth`, `make pnr` and `make pnr-synth-UNIT` check this for every
+unit and fail where the worst setup slack of its synthesis is below 0 ns, or
+below −1.11 ns for ra_fcol and −1.03 ns for ra_ctrl until they meet the clock
+(`pnr_synth_bound_UNIT` in syn/pnr.mk).
 
 - ra_seq, ra_dec, ra_acc, ra_out and ra_chan synthesize from this tree to
   netlists identical to those laid out before the random-access units were
