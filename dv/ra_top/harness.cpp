@@ -6,12 +6,17 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
 #include <sstream>
 #include <string>
 #include <vector>
+
+#include <fcntl.h>
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "Vrdm_ra_top.h"
 #include "verilated.h"
@@ -44,7 +49,7 @@ struct Sample {
 
 // Kinds: W write, R read and compare, L read and log, I irq level, S sum of reads,
 // B read against the packets received, D read against the packets not received,
-// P wait for a probed signal, C idle cycles.
+// P wait for a probed signal, C idle cycles, T timed group.
 struct Access {
   uint64_t before_sample;
   char kind;
@@ -57,8 +62,10 @@ struct Access {
   int expect_error;              // -1 when either outcome is accepted
   unsigned strobe;
   unsigned carrier;
-  std::string name;  // kind P
+  std::string name;  // kinds P and T
   uint64_t timeout;
+  int64_t offset;       // kind T
+  unsigned occurrence;  // kind T
 };
 
 struct Reset {
@@ -130,7 +137,7 @@ std::vector<uint32_t> number_list(const std::string& text) {
 //   L addr [data [error]]            I level
 //   S addr,addr.. total              B addr carrier
 //   D addr total carrier             P signal value timeout (see TRIGGERS)
-//   C cycles
+//   C cycles                          T signal value timeout offset [occurrence]
 std::vector<Access> read_accesses(const std::string& path) {
   std::vector<Access> accesses;
   std::ifstream file(path);
@@ -186,6 +193,17 @@ std::vector<Access> read_accesses(const std::string& path) {
         break;
       case 'C':
         access.timeout = static_cast<uint64_t>(std::stoll(first, nullptr, 0));
+        break;
+      case 'T':
+        access.name = first;
+        access.data = static_cast<uint32_t>(std::stoll(second, nullptr, 0));
+        access.occurrence = 1;
+        fields >> access.timeout >> access.offset;
+        if (!fields || access.timeout == 0) {
+          std::printf("ERROR: a timed group needs a time limit and an offset in \"%s\"\n", line.c_str());
+          std::exit(1);
+        }
+        if (!(fields >> access.occurrence) || access.occurrence == 0) access.occurrence = 1;
         break;
       default:
         std::printf("ERROR: unknown access kind in \"%s\"\n", line.c_str());
@@ -337,10 +355,14 @@ class Bench {
 #ifdef RA_PROBE
     monitor_sic();
 #endif
+    sample_in_cycle_ = top_->s_axis_tvalid && !in_reset_;
     top_->clk = 1;
     top_->eval();
     cycle_++;
+    if (after_tick) after_tick();
   }
+
+  std::function<void()> after_tick;
 
   // Ends the current epoch: packets received so far, a packet cut by the reset included, are
   // kept apart and scored against the epoch's own expected packets.
@@ -380,6 +402,7 @@ class Bench {
     top_->pstrb = access.write ? access.strobe : 0;
     top_->pprot = 0;
     if (sample) {
+      last_sample_cycle_ = cycle_;
       drive_sample(*sample);
       tick();
       top_->s_axis_tvalid = 0;
@@ -409,6 +432,7 @@ class Bench {
   }
 
   void present_sample(const Sample& sample) {
+    last_sample_cycle_ = cycle_;
     drive_sample(sample);
     tick();
     top_->s_axis_tvalid = 0;
@@ -425,6 +449,9 @@ class Bench {
   bool packet_open() const { return open_; }
   unsigned protocol_errors() const { return protocol_errors_; }
   bool irq() const { return top_->irq; }
+  bool sample_in_last_cycle() const { return sample_in_cycle_; }
+  bool last_taken_in_last_cycle() const { return last_taken_; }
+  uint64_t last_sample_cycle() const { return last_sample_cycle_; }
   std::map<unsigned, std::vector<Packet>>& received() { return received_; }
   std::map<unsigned, std::vector<uint64_t>>& received_at() { return received_at_; }
   std::vector<std::map<unsigned, std::vector<Packet>>>& epochs() { return epochs_; }
@@ -504,6 +531,7 @@ class Bench {
 
   // Looks at the outputs just before the edge, where the handshake takes place.
   void observe_output() {
+    last_taken_ = false;
     if (cycle_ == 0) return;
     if (in_reset_) {
       bool checked = reset_edges_++ > 0;
@@ -545,6 +573,7 @@ class Bench {
       return;
     }
     received_[carrier].back().push_back(word);
+    last_taken_ = word.last;
     if (word.last) open_ = false;
     last_output_cycle_ = cycle_;
   }
@@ -556,6 +585,9 @@ class Bench {
   uint64_t last_output_cycle_ = 0;
   uint64_t samples_presented_ = 0;
   uint64_t stall_until_ = 0;
+  uint64_t last_sample_cycle_ = 0;
+  bool sample_in_cycle_ = false;
+  bool last_taken_ = false;
   std::map<unsigned, std::vector<Packet>> received_;
   std::map<unsigned, std::vector<uint64_t>> received_at_;  // samples presented when each packet began
   std::vector<std::map<unsigned, std::vector<Packet>>> epochs_;
@@ -854,6 +886,7 @@ int main(int argc, char** argv) {
         for (uint64_t n = 0; n < access.timeout; n++) bench.tick();
         return true;
       case 'P':
+      case 'T':
         scorer.error("ERROR: a wait on %s outside the stimulus\n", access.name.c_str());
         return true;
       case 'S': {
@@ -953,6 +986,157 @@ int main(int argc, char** argv) {
     return true;
   };
 
+  // TIMED GROUPS
+  // A T access opens a group of the accesses listed after it for the same sample, up to the
+  // next T access. The group's first access phase starts `offset` cycles after the cycle in
+  // which the reference reaches its value for the given occurrence after arming. The
+  // references irq, sample (a sample presented) and last_taken (the sink takes the last word
+  // of a packet) are port events, and any other name is a signal of the probe build. A group
+  // may have to start before its reference, so a forked copy of the bench runs on alone as a
+  // scout to find the reference's cycle, and the run then checks that the reference came in
+  // that cycle. Groups run one at a time, each armed when the one before it ends.
+  struct TimedGroup {
+    Access mark;
+    std::vector<Access> accesses;
+  };
+  std::deque<TimedGroup> timed;
+  bool scouting = false;
+  int scout_fd = -1;
+  bool timed_armed = false;
+  bool timed_previous = false;
+  unsigned timed_count = 0;
+  uint64_t timed_start = 0;
+  uint64_t timed_event = 0;
+  uint64_t timed_seen = UINT64_MAX;
+  uint64_t timed_deadline = 0;
+#ifdef RA_PROBE
+  std::unique_ptr<Probe> timed_probe;
+#endif
+  auto port_reference = [](const std::string& name) {
+    return name == "irq" || name == "sample" || name == "last_taken";
+  };
+  auto reference = [&](const Access& mark, uint64_t& at) -> bool {
+    at = bench.cycle() - 1;
+    if (mark.name == "sample") return bench.sample_in_last_cycle() == (mark.data != 0);
+    if (mark.name == "last_taken") return bench.last_taken_in_last_cycle() == (mark.data != 0);
+    at = bench.cycle();
+    if (mark.name == "irq") return bench.irq() == (mark.data != 0);
+#ifdef RA_PROBE
+    return timed_probe && timed_probe->value() == mark.data;
+#else
+    return false;
+#endif
+  };
+  auto report = [&](uint64_t at) {
+    ssize_t written = write(scout_fd, &at, sizeof(at));
+    _exit(written == sizeof(at) ? 0 : 1);
+  };
+  bench.after_tick = [&]() {
+    if (!timed_armed || timed.empty()) return;
+    uint64_t at = 0;
+    bool level = reference(timed.front().mark, at);
+    bool reached = level && !timed_previous;
+    timed_previous = level;
+    if (reached && ++timed_count == timed.front().mark.occurrence) {
+      if (scouting) report(at);
+      timed_seen = at;
+    }
+    if (scouting && bench.cycle() > timed_deadline) report(UINT64_MAX);
+  };
+
+  // Arms the first queued group; a group that cannot be armed is left out with an error.
+  std::function<bool()> arm_timed = [&]() -> bool {
+    while (!timed.empty()) {
+      const Access& mark = timed.front().mark;
+      bool ok = true;
+#ifdef RA_PROBE
+      timed_probe.reset();
+      if (!port_reference(mark.name)) {
+        timed_probe = std::make_unique<Probe>(mark.name);
+        if (!timed_probe->valid()) ok = scorer.error("ERROR: no signal %s\n", mark.name.c_str());
+      }
+#else
+      if (!port_reference(mark.name))
+        ok = scorer.error("ERROR: the case waits on %s, which needs the probe build\n", mark.name.c_str());
+#endif
+      if (ok) {
+        uint64_t at = 0;
+        timed_previous = reference(mark, at);
+        timed_count = 0;
+        timed_seen = UINT64_MAX;
+        timed_deadline = bench.cycle() + mark.timeout;
+        timed_armed = true;
+        std::fflush(stdout);
+        int fds[2];
+        if (pipe(fds) != 0) return scorer.error("ERROR: no pipe for the scout\n");
+        pid_t pid = fork();
+        if (pid < 0) return scorer.error("ERROR: the scout could not be started\n");
+        if (pid == 0) {
+          close(fds[0]);
+          scout_fd = fds[1];
+          scouting = true;
+          int null = open("/dev/null", O_WRONLY);
+          if (null >= 0) dup2(null, STDOUT_FILENO);
+          return true;
+        }
+        close(fds[1]);
+        uint64_t event = UINT64_MAX;
+        ssize_t got = read(fds[0], &event, sizeof(event));
+        close(fds[0]);
+        waitpid(pid, nullptr, 0);
+        int64_t start = static_cast<int64_t>(event) + mark.offset - 1;
+        if (got != sizeof(event) || event == UINT64_MAX) {
+          ok = scorer.error("ERROR: %s did not reach %u %u times within %llu cycles of sample %llu\n",
+                            mark.name.c_str(), mark.data, mark.occurrence,
+                            static_cast<unsigned long long>(mark.timeout),
+                            static_cast<unsigned long long>(mark.before_sample));
+        } else if (start < static_cast<int64_t>(bench.cycle())) {
+          ok = scorer.error("ERROR: the group on %s of sample %llu would start in cycle %lld, before it was armed\n",
+                            mark.name.c_str(), static_cast<unsigned long long>(mark.before_sample),
+                            static_cast<long long>(start));
+        } else {
+          timed_event = event;
+          timed_start = static_cast<uint64_t>(start);
+          return true;
+        }
+      }
+      timed_armed = false;
+      timed.pop_front();
+    }
+    return true;
+  };
+
+  // Runs the armed group when its cycle has come; a sample due in that cycle is presented in
+  // the setup phase of its first access.
+  auto timed_poll = [&](const Sample* due, bool& consumed) -> bool {
+    consumed = false;
+    while (!scouting && timed_armed && !timed.empty() && bench.cycle() >= timed_start) {
+      TimedGroup group = timed.front();
+      const Access& mark = group.mark;
+      if (bench.cycle() > timed_start) {
+        scorer.error("ERROR: the group on %s of sample %llu was due in cycle %llu and came in cycle %llu\n",
+                     mark.name.c_str(), static_cast<unsigned long long>(mark.before_sample),
+                     static_cast<unsigned long long>(timed_start), static_cast<unsigned long long>(bench.cycle()));
+      } else {
+        for (size_t n = 0; n < group.accesses.size(); n++) {
+          const Access& access = group.accesses[n];
+          bool bus = access.kind == 'W' || access.kind == 'R' || access.kind == 'L';
+          const Sample* with = n == 0 && bus && due ? due : nullptr;
+          consumed = consumed || with != nullptr;
+          if (!run_access(access, with)) return false;
+        }
+        if (bench.cycle() <= timed_event || timed_seen != timed_event)
+          scorer.error("ERROR: %s reached %u in cycle %lld of the run, the scout saw cycle %llu\n", mark.name.c_str(),
+                       mark.data, timed_seen == UINT64_MAX ? -1LL : static_cast<long long>(timed_seen),
+                       static_cast<unsigned long long>(timed_event));
+      }
+      timed_armed = false;
+      timed.pop_front();
+      if (!arm_timed()) return false;
+    }
+    return true;
+  };
+
   // STIMULUS
   size_t next_access = 0;
   size_t next_stall = 0;
@@ -976,6 +1160,15 @@ int main(int argc, char** argv) {
     }
     while (next_access < accesses.size() && accesses[next_access].before_sample <= k) {
       const Access& access = accesses[next_access++];
+      if (access.kind == 'T') {
+        TimedGroup group{access, {}};
+        while (next_access < accesses.size() && accesses[next_access].before_sample == access.before_sample &&
+               accesses[next_access].kind != 'T')
+          group.accesses.push_back(accesses[next_access++]);
+        timed.push_back(group);
+        if (timed.size() == 1 && !scouting && !arm_timed()) return 1;
+        continue;
+      }
       if (access.kind == 'P') {
         if (!arm(access)) return 1;
         while (next_access < accesses.size() && accesses[next_access].before_sample == access.before_sample)
@@ -985,10 +1178,13 @@ int main(int argc, char** argv) {
       if (!run_access(access, nullptr)) return 1;
     }
     if (presented) continue;
-    while (bench.cycle() < next_sample_cycle) {
+    bool consumed = false;
+    while (!consumed && bench.cycle() < next_sample_cycle) {
       bench.tick();
       if (!poll()) return 1;
+      if (!timed_poll(bench.cycle() >= next_sample_cycle ? &samples[k] : nullptr, consumed)) return 1;
     }
+    if (!consumed && !timed_poll(&samples[k], consumed)) return 1;
     while (next_stall < stalls.size() && stalls[next_stall].from_sample <= k) {
       const Stall& stall = stalls[next_stall++];
       if (stall.until_sample > k) {
@@ -1006,9 +1202,14 @@ int main(int argc, char** argv) {
         ++release;
       }
     }
-    bench.present_sample(samples[k]);
-    if (!poll()) return 1;
-    next_sample_cycle = bench.cycle() - 1 + options.spacing;
+    if (consumed) {
+      next_sample_cycle = bench.last_sample_cycle() + options.spacing;
+    } else {
+      bench.present_sample(samples[k]);
+      if (!poll()) return 1;
+      next_sample_cycle = bench.cycle() - 1 + options.spacing;
+      if (!timed_poll(nullptr, consumed)) return 1;
+    }
     if (bench.cycle() > watchdog) {
       timed_out = true;
       break;
@@ -1033,8 +1234,14 @@ int main(int argc, char** argv) {
          (bench.packet_open() || bench.cycle() - std::max(bench.last_output_cycle(), drain_start) < options.drain_cycles)) {
     bench.tick();
     if (!poll()) return 1;
+    bool consumed = false;
+    if (!timed_poll(nullptr, consumed)) return 1;
     if (bench.cycle() > watchdog) timed_out = true;
   }
+  if (scouting) report(UINT64_MAX);
+  if (!timed.empty())
+    scorer.error("ERROR: %zu timed groups did not run, the first on %s of sample %llu\n", timed.size(),
+                 timed.front().mark.name.c_str(), static_cast<unsigned long long>(timed.front().mark.before_sample));
   if (timed_out) scorer.error("ERROR: watchdog after %llu cycles\n", static_cast<unsigned long long>(bench.cycle()));
 
   // COMPARE
