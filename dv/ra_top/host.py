@@ -898,6 +898,350 @@ def closing_reads_after(p, case, at, line, cleared, irq_clear_at):
     p.read(at, SAMPLE_COUNT, len(case.samples))
 
 
+# COUNTER EDGES
+
+EDGE_TIMEOUT = 4000000  # cycles from arming a group to its event
+IRQ_CAUSE = {"FRAMES": timeline.IRQ_FRAME_DONE, "FRAMES_DROPPED": timeline.IRQ_FRAME_DROPPED,
+             "SINK_DROPS": timeline.IRQ_BURST_DROPPED}
+PROBE_EVENT = {"accept": "TOP.rdm_ra_top.evt.accept_valid",
+               "cancel": "TOP.rdm_ra_top.evt.cancel_valid",
+               "store_sat": "TOP.rdm_ra_top.evt.store_sat_valid"}
+# Cycles from the reference the harness waits on to the cycle in which the event reaches
+# control: a sample and the sink's last word reach it one cycle later, and IRQ_STATUS and irq
+# show it one cycle after it.
+REFERENCE_LEAD = {"sample": 1, "last_taken": 1, "irq": -1}
+# Access phases, from the cycle the event reaches control, of the three reads and three clears
+# of a counter: around the cycle its count is seen at the ports, or around the event itself.
+PORT_PHASES = (0, 1, 2)
+CONTROL_PHASES = (-1, 0, 1)
+
+
+@dataclass
+class Edge:
+    """One counter event in time order: the reference it is timed on and the counters it
+    increments."""
+    reference: str
+    counters: tuple
+    sample: int = None       # sample at which its group is armed, when it starts a chain
+
+
+class EdgeTasks:
+    """The reads and clears still to place around events, and the host's view of the counts."""
+
+    def __init__(self, names, phases):
+        self.tasks = {name: [(kind, phase) for kind in ("read", "clear") for phase in phases[name]]
+                      for name in names}
+        self.count = dict.fromkeys(timeline.COUNTER_NAMES, 0)
+        self.count["SAMPLE_COUNT"] = 0
+        self.count["OVERRUN_COUNT"] = 0
+        self.log = []
+
+    def left(self):
+        return {name: len(tasks) for name, tasks in self.tasks.items() if tasks}
+
+    def place(self, program, edges):
+        """Groups on the edges, in order: each edge takes the next task of the first of its
+        counters that has one. A chain starts at each edge with a sample and counts occurrences
+        of its reference from the end of the group before."""
+        chain_sample = None
+        seen = {}
+        for edge in edges:
+            if edge.sample is not None:
+                chain_sample = edge.sample
+                seen = {}
+            seen[edge.reference] = seen.get(edge.reference, 0) + 1
+            name = next((n for n in edge.counters if self.tasks.get(n)), None)
+            if name is None or chain_sample is None:
+                self.bump(edge.counters)
+                continue
+            kind, phase = self.tasks[name].pop(0)
+            occurrence = seen[edge.reference]
+            seen = {}
+            signal = PROBE_EVENT.get(edge.reference, edge.reference)
+            if edge.reference == "irq":
+                # irq follows this counter's cause alone, cleared before the group is armed and,
+                # for the first group of a chain, before the accesses that start its event
+                setup = [(chain_sample, "W", IRQ_STATUS, 0x7F, 0),
+                         (chain_sample, "W", IRQ_ENABLE, IRQ_CAUSE[name], 0)]
+                where = len(program.lines)
+                if edge.sample is not None:
+                    where = next((n for n, entry in enumerate(program.lines)
+                                  if entry[0] == chain_sample), where)
+                program.lines[where:where] = setup
+                if occurrence != 1:
+                    raise ScenarioError("an irq group must wait for the first event after it")
+            offset = phase + REFERENCE_LEAD.get(edge.reference, 0)
+            program.line(chain_sample, "T", signal, 1, EDGE_TIMEOUT, offset, occurrence)
+            before = self.count[name]
+            self.bump(edge.counters)
+            if kind == "read":
+                program.read(chain_sample, counter_addr(name), before + (1 if phase >= 1 else 0))
+            else:
+                program.write(chain_sample, counter_addr(name), 0, 0)
+                self.count[name] = 1 if phase <= 0 else 0
+                program.read(chain_sample, counter_addr(name), self.count[name])
+            self.log.append("%s %s at %+d from the event on %s (occurrence %d), count before %d"
+                            % (name, kind, phase, signal, occurrence, before))
+
+    def bump(self, counters):
+        for name in counters:
+            self.count[name] += 1
+
+
+def counter_addr(name):
+    return SAMPLE_COUNT if name == "SAMPLE_COUNT" else carrier_reg(0, COUNTER[name])
+
+
+def frame_edges(frame, result):
+    """SIC events of a frame in order: each judged burst, then the copies cancelled for it."""
+    edges = []
+    replicas = frame.cfg.replicas
+    if result.cancellations != replicas * result.decodes:
+        raise ScenarioError("frame %d: %d cancellations for %d decodes" % (frame.number,
+                                                                         result.cancellations,
+                                                                         result.decodes))
+    for judged in result.judged:
+        names = ["CANDIDATES"]
+        if judged.outcome in (acc.CRC, acc.HEADER):
+            names.insert(0, "ERRORS")
+        if judged.outcome == acc.DUPLICATE:
+            names.insert(0, "DUPLICATES")
+        edges.append(Edge("accept", tuple(names)))
+        if judged.outcome == acc.OK:
+            edges += [Edge("cancel", ("CANCELLATIONS",)) for _ in range(replicas)]
+    return edges
+
+
+def closing_counts(p, at, tasks):
+    for name, offset in COUNTERS:
+        p.read(at, carrier_reg(0, offset), tasks.count[name])
+    p.read(at, SAMPLE_COUNT, tasks.count["SAMPLE_COUNT"])
+    p.read(at, OVERRUN_COUNT, tasks.count["OVERRUN_COUNT"])
+
+
+def counter_edges_ports(rng, builds):
+    """Reads and clears of the counters seen at the ports, in the cycle before, of and after
+    the cycle their event is seen: SAMPLE_COUNT on samples, FRAMES_DROPPED on the RETUNE frame
+    and flushed frames, BURSTS on the sink's last words and FRAMES on frames leaving SIC."""
+    gap = 1024
+    plan, fmt, cfg = one_carrier_plan(rng, count=6, slots=2, slot_len=48, rows=4, cols=6)
+    plan.frames = [(cfg, bursts_in(fmt, rng, [(0, 1)])) for _ in range(6)]
+    cuts = 5
+    cut_period = ALIGN * math.ceil((cfg.offset + 128) / ALIGN)
+    marks = layout([plan], gap)
+    # flushed frames between the RETUNE frame and the traffic, each cut 64 samples after its
+    # first sample
+    shift = ALIGN * math.ceil((cfg.offset + 1024 + cuts * cut_period) / ALIGN)
+    cut_marks = [marks[0] + ALIGN * math.ceil((cfg.offset + 512) / ALIGN) + n * cut_period
+                 for n in range(cuts)]
+    marks = [marks[0]] + cut_marks + [m + shift for m in marks[1:]]
+    flushes = [m + cfg.offset + 64 for m in cut_marks]
+    traffic_marks = marks[1 + cuts:]
+    sample_checks = (40, 41, 42)
+    programs = {}
+    for build in builds:
+        p = Program(build)
+        standard_host(p, [plan], [marks[0]] + traffic_marks, gap)
+        for at in flushes:
+            p.command(at, 0, commit=False, flush=True)
+        programs[build] = p
+    layout_marks = [marks[0]] + traffic_marks
+    length = case_length([plan], layout_marks)
+    samples = synthesize(air_of([plan]), layout_marks, length, rng, noise_for(2))
+    case = Case("counter_edges_ports", samples, marks, programs)
+    model(case, programs, marks)
+    line = case.lines[0]
+    statuses = [f.status for f in line.frames]
+    expected = [seq.RETUNE] + [seq.CUT] * cuts + [seq.DONE] * len(plan.frames)
+    if statuses != expected:
+        raise ScenarioError("frame statuses %s" % statuses)
+    errors = score(case, [plan], layout_marks)
+    if errors:
+        raise ScenarioError("; ".join(errors))
+    quiet = ALIGN * ((traffic_marks[0] + cfg.offset - 256) // ALIGN)
+    for build, p in programs.items():
+        names = ("SAMPLE_COUNT", "FRAMES_DROPPED", "BURSTS", "FRAMES")
+        tasks = EdgeTasks(names, dict.fromkeys(names, PORT_PHASES))
+        # SAMPLE_COUNT is read-only, so it is read three times and never cleared
+        tasks.tasks["SAMPLE_COUNT"] = [("read", phase) for phase in PORT_PHASES]
+        edges = [Edge("sample", ("SAMPLE_COUNT",), sample=k) for k in sample_checks]
+        tasks.count["SAMPLE_COUNT"] = sample_checks[0]
+        arm = [marks[0] + cfg.offset - 256] + flushes
+        results = line.frame_results()
+        for frame in line.frames:
+            if frame.bank is None:
+                edges.append(Edge("irq", ("FRAMES_DROPPED",), sample=arm.pop(0)))
+                continue
+            packets = len(out.packets(0, results[frame.number].items))
+            edges += [Edge("last_taken", ("BURSTS",)) for _ in range(packets)]
+            edges.append(Edge("irq", ("FRAMES",)))
+        first = next(e for e in edges if e.reference == "last_taken")
+        first.sample = quiet
+        tasks.place(p, edges)
+        if tasks.left():
+            raise ScenarioError("reads and clears left unplaced: %s" % tasks.left())
+        p.write(len(samples), IRQ_STATUS, 0x7F, 0)
+        totals = timeline.counters(line)
+        for name in ("CANDIDATES", "ERRORS", "DUPLICATES", "CANCELLATIONS", "SINK_DROPS",
+                     "SATURATIONS"):
+            tasks.count[name] = totals[name]
+        tasks.count["SAMPLE_COUNT"] = len(samples)
+        closing_counts(p, len(samples), tasks)
+        case.truth += ["# %s: %s" % (build, entry) for entry in tasks.log]
+    case.spacing = {build: min_spacing({0: [cfg]}, build) for build in programs}
+    visits = max(len(line.results[f.number].visits) for f in line.frames if f.bank is not None)
+    case.drain = DRAIN_MARGIN + visits * admit.step_cycles(cfg.slot_len, cfg.block_length)
+    case.truth = truth_lines(case, [plan], layout_marks) + case.truth
+    return case
+
+
+def counter_edges_sink(rng, builds):
+    """Reads and clears of SINK_DROPS in the cycle before, of and after IRQ_STATUS shows a
+    packet dropped at the pool, with a quota of one page and the sink stalled over five
+    frames. The model does not say which packets the pool drops, so the groups take the first
+    six drops in turn, and BURSTS and SINK_DROPS are closed against the packets received."""
+    gap = 2048
+    plan, fmt, cfg = one_carrier_plan(rng, count=6, quota=1)
+    for j in range(6):
+        plan.frames[j] = (cfg, bursts_in(fmt, rng, [(0, 2), (1, 3)]))
+    marks = layout([plan], gap)
+    programs = {}
+    for build in builds:
+        p = Program(build)
+        standard_host(p, [plan], marks, gap)
+        programs[build] = p
+    case = finish("counter_edges_sink", [plan], marks, programs, rng, gap, closing=False,
+                  sink_drops={0})
+    stall_until = marks[6] + cfg.offset + input_frame(cfg) // 2
+    case.stalls = [(marks[1], 1000, stall_until)]
+    case.options.append("+sink_drops=1")
+    packets = len(case.lines[0].packets())
+    quiet = ALIGN * ((marks[1] + cfg.offset - 256) // ALIGN)
+    totals = timeline.counters(case.lines[0])
+    for build, p in programs.items():
+        tasks = EdgeTasks(("SINK_DROPS",), {"SINK_DROPS": PORT_PHASES})
+        edges = [Edge("irq", ("SINK_DROPS",)) for _ in range(6)]
+        edges[0].sample = quiet
+        tasks.place(p, edges)
+        at = len(case.samples)
+        p.write(at, IRQ_STATUS, 0x7F, 0)
+        for name, offset in COUNTERS:
+            if name == "BURSTS":
+                p.line(at, "B", carrier_reg(0, offset), 0)
+            elif name == "SINK_DROPS":
+                # drops after the sixth, which the last group cleared
+                p.line(at, "D", carrier_reg(0, offset), packets - len(edges), 0)
+            else:
+                p.read(at, carrier_reg(0, offset), totals[name])
+        p.read(at, SAMPLE_COUNT, at)
+        p.read(at, OVERRUN_COUNT, 0)
+        case.truth += ["# %s: %s" % (build, entry) for entry in tasks.log]
+    return case
+
+
+def counter_edges_control(rng, builds):
+    """Reads and clears of CANDIDATES, ERRORS, CANCELLATIONS and SATURATIONS in the cycle
+    before, of and after the cycle their event reaches control, timed on the event interface
+    of the probe build (evt.accept_valid, evt.cancel_valid and evt.store_sat_valid)."""
+    gap = 2048
+    plan, fmt, cfg = one_carrier_plan(rng, count=4, shift=0)
+    plan.level_dbfs = -12.0
+    for j in range(4):
+        good = traffic.make_burst(fmt, rng, (0, 2))
+        bad = traffic.make_burst(fmt, rng, (1, 3),
+                                 payload=header_payload(fmt, rng, 2, 1, 3, crc_error=True))
+        plan.frames[j] = (cfg, [good, bad])
+        plan.required[j] = [0]
+    marks = layout([plan], gap)
+    programs = {}
+    for build in builds:
+        p = Program(build)
+        standard_host(p, [plan], marks, gap)
+        programs[build] = p
+    case = finish("counter_edges_control", [plan], marks, programs, rng, gap, closing=False)
+    line = case.lines[0]
+    results = line.frame_results()
+    collected = [f for f in line.frames if f.bank is not None]
+    quiet = ALIGN * ((marks[1] + cfg.offset - 256) // ALIGN)
+    names = ("SATURATIONS", "CANDIDATES", "ERRORS", "CANCELLATIONS")
+    totals = timeline.counters(line)
+    for build, p in programs.items():
+        tasks = EdgeTasks(names, dict.fromkeys(names, CONTROL_PHASES))
+        # stored saturations of the first traffic frame come before any SIC event, and those
+        # of later frames may fall among them, so they are only counted
+        edges = [Edge("store_sat", ("SATURATIONS",)) for _ in range(collected[0].saturations)]
+        if not edges:
+            raise ScenarioError("no stored sample of the first frame saturated")
+        edges[0].sample = quiet
+        for frame in collected:
+            edges += frame_edges(frame, results[frame.number])
+        tasks.place(p, edges)
+        if tasks.left():
+            raise ScenarioError("reads and clears left unplaced: %s" % tasks.left())
+        tasks.count["SATURATIONS"] += sum(f.saturations for f in collected[1:]) + sum(
+            results[f.number].sub_saturations for f in collected)
+        for name in ("FRAMES", "FRAMES_DROPPED", "BURSTS", "SINK_DROPS", "DUPLICATES"):
+            tasks.count[name] = totals[name]
+        tasks.count["SAMPLE_COUNT"] = len(case.samples)
+        closing_counts(p, len(case.samples), tasks)
+        case.truth += ["# %s: %s" % (build, entry) for entry in tasks.log]
+    return case
+
+
+def duplicate_pair(fmt, rng, own, twin):
+    """Two copies of one burst whose timing and offset differ, so that the twin cancellation
+    of the first decode misses the second copy."""
+    payload = air.random_payload(fmt, rng, (own, twin))
+    first = traffic.make_burst(fmt, rng, (own,), payload=payload, delta=-2.0, offset=0.06)
+    second = traffic.make_burst(fmt, rng, (twin,), payload=payload, delta=2.5, offset=-0.07)
+    return [first, second]
+
+
+def counter_edges_duplicates(rng, builds):
+    """Reads and clears of DUPLICATES in the cycle before, of and after the cycle a DUP
+    outcome reaches control, timed on evt.accept_valid of the probe build."""
+    gap = 2048
+    for attempt in range(10):
+        plan, fmt, cfg = one_carrier_plan(rng, count=4, i_max=3)
+        for j in range(4):
+            plan.frames[j] = (cfg, duplicate_pair(fmt, rng, 1, 3) + duplicate_pair(fmt, rng, 0, 2))
+            plan.required[j] = []
+        marks = layout([plan], gap)
+        programs = {}
+        for build in builds:
+            p = Program(build)
+            standard_host(p, [plan], marks, gap)
+            programs[build] = p
+        case = finish("counter_edges_duplicates", [plan], marks, programs, rng, gap,
+                      closing=False)
+        line = case.lines[0]
+        results = line.frame_results()
+        collected = [f for f in line.frames if f.bank is not None]
+        if sum(results[f.number].duplicates for f in collected) >= 6:
+            break
+    else:
+        raise ScenarioError("no draw gave six duplicates")
+    quiet = ALIGN * ((marks[1] + cfg.offset - 256) // ALIGN)
+    totals = timeline.counters(line)
+    for build, p in programs.items():
+        tasks = EdgeTasks(("DUPLICATES",), {"DUPLICATES": CONTROL_PHASES})
+        edges = []
+        for frame in collected:
+            edges += frame_edges(frame, results[frame.number])
+        edges[0].sample = quiet
+        tasks.place(p, edges)
+        if tasks.left():
+            raise ScenarioError("reads and clears left unplaced: %s" % tasks.left())
+        for name in timeline.COUNTER_NAMES:
+            if name != "DUPLICATES":
+                tasks.count[name] = totals[name]
+        tasks.count["SAMPLE_COUNT"] = len(case.samples)
+        closing_counts(p, len(case.samples), tasks)
+        case.truth += ["# draw %d" % attempt]
+        case.truth += ["# %s: %s" % (build, entry) for entry in tasks.log]
+    return case
+
+
 # RECONFIGURATION
 
 def sic_commit(rng, builds):
@@ -1850,6 +2194,10 @@ def shape_rate(code):
 CASES = {
     "apb_rules": apb_rules,
     "counters_irq": counters_irq,
+    "counter_edges_ports": counter_edges_ports,
+    "counter_edges_control": lambda rng, builds: counter_edges_control(rng, ["large"]),
+    "counter_edges_sink": counter_edges_sink,
+    "counter_edges_duplicates": lambda rng, builds: counter_edges_duplicates(rng, ["large"]),
     "sic_commit": sic_commit,
     "retune": retune,
     "commit_inside": commit_inside,

@@ -13,13 +13,16 @@ RA_HOST_CASES_large := apb_rules counters_irq sic_commit retune commit_inside co
                        inject_idle inject_flush flush_collect flush_sic frame_short header_errors duplicate \
                        sink_stall saturation sub_saturation isolation_base isolation_touch isolation_stall_base isolation_stall_touch \
                        reset_traffic reset_short soak_1
+RA_HOST_CASES_large += counter_edges_ports counter_edges_sink
 RA_HOST_CASES_small := apb_rules counters_irq sic_commit retune commit_inside commit_retune_inside \
                        inject_inside_4800 inject_inside_2400 inject_last inject_back inject_after \
                        inject_idle inject_flush flush_collect flush_sic frame_short header_errors duplicate \
                        sink_stall saturation sub_saturation reset_traffic reset_short soak_1
+RA_HOST_CASES_small += counter_edges_ports counter_edges_sink
 # Cases on the probe build (large only): flushes timed on the canceller and the decoder, and
 # the short worst load, whose frames are timed in SIC.
 RA_PROBE_CASES      := flush_can flush_dec worst_load_ci
+RA_PROBE_CASES      += counter_edges_control counter_edges_duplicates
 # Long cases, outside CI: the worst admitted load, the W4 transition, the dropped frames and the
 # soak seeds.
 RA_LONG_CASES       := time_sharing worst_load w4_transition dropped_frames
