@@ -158,8 +158,8 @@ PAGES_USED and IRQ_STATUS against the model, during the run where the model
 can state them and after the drain. Besides the case formats above, the
 harness takes a reset schedule (``resets.txt``), a sink stall schedule
 (``stall.txt``), reads with alternatives, reads checked against the packets
-received, sums of reads, the ``irq`` level, idle cycles and waits on a named
-signal of the design.
+received, sums of reads, the ``irq`` level, idle cycles, waits on a named
+signal of the design and timed groups of accesses (see below).
 
 ==============  ======  ================================================================
 case            builds  stimulus and what it checks
@@ -254,6 +254,23 @@ worst_load_ci   large   four carriers at 9,600 sym/s with N_S = 5, L_S = 48, R·
                         cycles a sample; peeling chains (see worst_load) keep every
                         pass decoding; the probe build times every frame in SIC against
                         the bound
+counter_edges   both    SAMPLE_COUNT, FRAMES_DROPPED, BURSTS and FRAMES read and cleared
+_ports                  with the access phase in the cycle before, of and after the cycle
+                        their event is seen at the ports (a sample, the sink's last word
+                        of a packet, ``irq`` with one cause enabled); the RETUNE frame and
+                        five flushed frames give the drops
+counter_edges   large   CANDIDATES, ERRORS, CANCELLATIONS and SATURATIONS read and
+_control                cleared with the access phase in the cycle before, of and after
+                        the cycle their event reaches control, timed on
+                        ``evt.accept_valid``, ``evt.cancel_valid`` and
+                        ``evt.store_sat_valid``; probe build
+counter_edges   both    SINK_DROPS read and cleared around the cycle ``irq`` shows
+_sink                   BURST_DROPPED, with a quota of one page and the sink stalled over
+                        five frames; BURSTS and SINK_DROPS closed against the packets
+                        received
+counter_edges   large   DUPLICATES read and cleared around ``evt.accept_valid`` of a DUP
+_duplicates             outcome, from two copies of a burst whose twin cancellation
+                        misses, two pairs a frame; probe build
 ==============  ======  ================================================================
 
 Each inject case fails at generation unless the model's packets change when
@@ -265,6 +282,26 @@ because the last sample reaches the collector after the channelizer's
 delay. The cases therefore take the nearest placements that the
 specification decides alone: before the last stored sample is accepted, and
 32 input samples or more after it.
+
+The counter edge cases pin the counter rules of the interface document
+(Counters) at the cycle in which an event reaches control. A read whose
+access phase starts in that cycle returns the count before the event, a read
+one cycle later the count after it, and a clear in that cycle leaves the
+count at 1. Each covered counter is read three times and cleared three times,
+each clear followed by a read of the result, and the closing reads after the
+drain check every count. The accesses are placed by timed groups. A group's
+first access phase starts a given number of cycles after its reference: a
+sample presented, the sink taking the last word of a packet, the rise of
+``irq`` with one cause enabled, or a signal of the probe build. A group may
+have to start before its reference, so the harness forks a copy of itself
+that runs on alone to the reference and reports its cycle, and the run then
+checks that the reference came in that cycle. Groups on one sample form a
+chain, each armed when the one before it ends, and the generator takes the
+order of the events from the model (each judged burst, then the copies
+cancelled for it). To see that the cases can fail, we moved the expected edge
+one cycle later and then one cycle earlier in the generator, and
+counter_edges_ports and counter_edges_control failed on every counter they
+cover, on reads and on clears.
 
 The peeling chains of the worst-load cases are built so that every pass has
 work. Burst p of a chain sits in slots s and s − 1, and its lower copy
@@ -552,6 +589,12 @@ already keep the product at or under 2,048, so it has no point either.
 
 Open points
 -----------
+
+* OVERRUN_COUNT is not pinned at its cycle edges. Which sample an overrun
+  loses depends on when the sweep of the sample before it has issued, and the
+  specification gives that in slots, not cycles. SATURATIONS is pinned on
+  stored saturations only, so a clear that meets two increments in one cycle
+  is not checked.
 
 * The close pair of review W3 is not met at the case's R·C = 40. Over seeds
   1 to 400 of the case the bit-exact model delivers both bursts in 377 draws
