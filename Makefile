@@ -208,6 +208,13 @@ test: $(TEST_RESULTS)
 include dv/coverage/coverage.mk
 
 # SYNTHESIS
+# The first worst slack line of the report is the setup figure. A missing report, a missing line
+# or a figure that is not a number fails like a negative slack. $(1) target, $(2) slack report
+synth_slack_check = awk '/^worst slack/ && !found { found = 1; slack = $$3 } \
+  END { if (!found || slack !~ /^[-+]?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$$/) { \
+          print "$(1): no setup slack figure in $(2)"; exit 1 } \
+        if (slack + 0 < 0) { print "$(1): setup slack is negative"; exit 1 } }' $(2)
+
 SYNTH_DIR := $(BUILD)/synth
 synth:
 	@mkdir -p $(SYNTH_DIR)
@@ -217,7 +224,7 @@ synth:
 	@grep RM_IHPSG13 $(SYNTH_DIR)/cells.rpt > $(SYNTH_DIR)/macros.rpt || true
 	@cat $(SYNTH_DIR)/slack.rpt $(SYNTH_DIR)/macros.rpt
 	@grep -m1 ' cells$$' $(SYNTH_DIR)/cells.rpt
-	@awk '/^worst slack/ { if ($$3 < 0) { print "synth: setup slack is negative"; exit 1 } }' $(SYNTH_DIR)/slack.rpt
+	@$(call synth_slack_check,synth,$(SYNTH_DIR)/slack.rpt)
 
 # The random-access demodulator's large build, with the same clock and port budgets.
 SYNTH_RA_DIR := $(BUILD)/synth_ra
@@ -228,7 +235,7 @@ synth-ra:
 	@grep RM_IHPSG13 $(SYNTH_RA_DIR)/cells.rpt > $(SYNTH_RA_DIR)/macros.rpt || true
 	@cat $(SYNTH_RA_DIR)/slack.rpt $(SYNTH_RA_DIR)/macros.rpt
 	@grep -m1 ' cells$$' $(SYNTH_RA_DIR)/cells.rpt
-	@awk '/^worst slack/ { if ($$3 < 0) { print "synth-ra: setup slack is negative"; exit 1 } }' $(SYNTH_RA_DIR)/slack.rpt
+	@$(call synth_slack_check,synth-ra,$(SYNTH_RA_DIR)/slack.rpt)
 
 include syn/pnr.mk
 
