@@ -92,10 +92,6 @@ pnr_evert = EVERT_TOP='$(1)' EVERT_CELLS='$(2)' EVERT_IN='$(3)' EVERT_BOXES='$(4
             EVERT_LIBS='$(STDCELL_SLOW) $(SRAM_SLOW_LIBS)' EVERT_CLOCK=clk yosys -q -c syn/evert.tcl
 
 # Worst setup slack in ns that the synthesis of each unit must reach, 0 unless given here.
-# ra_fcol and ra_ctrl miss the clock from a unit input. Until their RTL meets it, each is held to
-# the slack it had when that was first listed, and its line here goes once it meets the clock.
-pnr_synth_bound_ra_fcol := -1.11
-pnr_synth_bound_ra_ctrl := -1.03
 pnr_synth_check = python3 syn/check_pnr.py --synth $(PNR_DIR) \
                   $(foreach u,$(1),$(u)=$(or $(pnr_synth_bound_$(u)),0))
 
