@@ -315,11 +315,11 @@ ra_chan stays at four channels with 45,891 cells, because at one channel its
 delay line falls under the macro size and it grows to 70,658 cells.
 
 We lay out only the units whose unit synthesis (`make pnr-synth-ra_UNIT`)
-meets 61.44 MHz, one make call per unit on two cores (`PNR_CORES=2`).
-`make pnr-synth`, `make pnr` and `make pnr-synth-UNIT` check this for every
-unit and fail where the worst setup slack of its synthesis is below 0 ns, or
-below −1.11 ns for ra_fcol and −1.03 ns for ra_ctrl until they meet the clock
-(`pnr_synth_bound_UNIT` in syn/pnr.mk).
+meets 61.44 MHz, one unit per make call on two cores (`PNR_CORES=2`).
+`make pnr-synth-UNIT`, `make pnr-synth` and `make pnr` check the worst setup
+slack of each unit's synthesis against its bound in syn/pnr.mk
+(`pnr_synth_bound_UNIT`) and fail below it. The bound is 0 ns for every unit
+but rdm_pwr and rdm_out (Known issues).
 
 - ra_seq, ra_dec, ra_acc, ra_out and ra_chan synthesize from this tree to
   netlists identical to those laid out before the random-access units were
@@ -340,6 +340,12 @@ below −1.11 ns for ra_fcol and −1.03 ns for ra_ctrl until they meet the cloc
   way (`make pnr-layout-ra_can` and so on, 7 to 11 minutes each).
   `make pnr-check` passed all 42 checks of the seven, and `make pnr-eq`
   proved each of them (3 to 524 s, the longest for the regenerator).
+- ra_fcol and ra_ctrl register the unit inputs that feed their 32-bit
+  adders, so their synthesis meets the clock (+2.72 and +1.55 ns). Both were
+  laid out from this tree (`make pnr-layout-ra_fcol` and
+  `make pnr-layout-ra_ctrl`, 8 and 9 minutes side by side). `make pnr-check`
+  passed all 12 checks of the two, and `make pnr-eq` proved both (4 s and
+  9 s).
 
 ra_seq, ra_acc, ra_dem, ra_fbuf and the pieces of the detector and the
 canceller need no setting beyond the reset, and ra_chan, ra_dec and ra_out
@@ -356,6 +362,8 @@ pins of its sub-modules, which are proved in their own runs.
 | ra_dem | no parameter | 29,701 | 1,291 | +6.133 | +0.386 | +8.041 | +0.182 | 0 | proved |
 | ra_out | 4 channels, 2,048 words | 29,509 | 1,728 | +5.364 | +0.434 | +7.742 | +0.125 | 0 | proved (earlier layout) |
 | ra_chan | 4 channels | 45,891 | 2,056 | +6.533 | +0.318 | +8.129 | +0.122 | 0 | proved (earlier layout) |
+| ra_fcol | 4 carriers | 13,805 | 850 | +5.821 | +0.407 | +7.963 | +0.124 | 0 | proved |
+| ra_ctrl | 4 carriers | 20,230 | 1,006 | +2.397 | +0.368 | +2.678 | +0.136 | 0 | proved |
 | ra_det | ra_det, own logic | 2,604 | 1,046 | +2.247 | +0.317 | +2.611 | +0.189 | 0 | proved |
 | ra_det_mf | sub-module of ra_det | 17,995 | 918 | +7.037 | +0.500 | +8.371 | +0.182 | 0 | proved |
 | ra_det_corr | sub-module of ra_det | 10,766 | 791 | +5.689 | +0.374 | +7.863 | +0.179 | 0 | proved |
@@ -373,18 +381,6 @@ Slacks are in ns. ra_fbuf's cells include its 64 two-port 1024×32 macros,
 16.9 mm² of SRAM. The cells of a parent are those of its netlist without
 its black boxes, and ra_det's include the six 64×32 macros of its products
 RAM.
-
-Two units are not laid out, so `make pnr-check` fails on their missing
-figures. ra_fcol and ra_ctrl miss the clock in unit synthesis. Both worst
-paths start at a unit input, which carries the ports' 6.5 ns input delay.
-
-| unit | size | cells | setup slack (ns) | reason |
-|---|---|---|---|---|
-| ra_fcol | 4 carriers | 13,326 | −1.25 | misses the clock from the frame mark stamp input to a carrier's start stamp register |
-| ra_ctrl | 4 carriers | 21,285 | −1.04 | misses the clock from the accept event input to a carrier's 32-bit event counter |
-
-Cells and slacks of this table are from `make pnr-synth-ra_UNIT` at the slow
-corner.
 
 #### Detector and canceller
 
@@ -464,6 +460,14 @@ in dv/known_issues.txt. The other open points are these.
   and the random-access block's mutants run on a build at -O1. Most of the
   time is the random-access block's top-level cases, of which 97 run in
   `make test` on instrumented builds, and its 30 mutants.
+- rdm_pwr and rdm_out miss the clock in unit synthesis
+  (`make pnr-synth-pwr` and `make pnr-synth-out`, −2.09 and −0.30 ns at the
+  slow corner), although their layouts meet it (+1.678 and +4.590 ns, see
+  Layout). Both paths start at a unit input, which carries the ports' 6.5 ns
+  input delay: in rdm_pwr the sample's squares, in rdm_out the channel's
+  quota compare that updates its held pages. Their RTL has not been changed,
+  and the synthesis check in syn/pnr.mk holds them at −2.10 and −0.31 ns
+  until it is, so that neither can get worse unnoticed.
 - The equivalence proofs of seven units let an x of the RTL take any value.
   That none of these x reaches a port rests on bound assertions and on
   reading the RTL, not on the checker (see Layout).
@@ -739,8 +743,6 @@ that meet the clock in synthesis are laid out (see Layout).
   the stronger burst's refined offset error, set by the weaker burst within
   40 payload symbols. The canceller's last gain segment now takes a short
   remainder (from 363 of 400). Run M5 meets the target at R·C = 80.
-- Two units are not laid out: ra_fcol and ra_ctrl miss the clock in unit
-  synthesis from a unit input (−1.25 and −1.04 ns, see Layout).
 - ra_chan is laid out whole with 45,891 cells, above the 40,000 cells of a
   single layout, and rdm_chan at its reduced size of 32 channels with
   44,754. Neither has been laid out by its sub-modules.
@@ -755,4 +757,4 @@ that meet the clock in synthesis are laid out (see Layout).
   while running all eight passes (`make ra-worst-load`). The injection rule
   is not pinned at its cycle edges, and a flush while a waiting commit's
   marker is due is reached by no case (dv/known_issues.txt).
-- Not done yet: the layout of the two units above and the release.
+- Not done yet: the release.
