@@ -697,10 +697,11 @@ benches take every line and branch of the collector, and they alone reach
 the cover point of a DROPPED frame.
 
 `make formal` proves all 11 properties of the random-access job unbounded
-and reaches its six cover points. `make synth-ra` on this tree gives 331,094
-cells and 23.9 mm² (18.7 mm² of SRAM macros, 64 of them two-port 1024×32
-macros for the frame banks) and a worst setup slack of +0.49 ns at the slow
-corner, in the bound of the detector's fine timing step.
+and reaches its six cover points. `make synth-ra` on this tree gives 333,071
+cells and 24.0 mm² (18.7 mm² of SRAM macros, 64 of them two-port 1024×32
+macros for the frame banks) and a worst setup slack of +0.34 ns at the slow
+corner, from control's applied carrier settings to the output pool's count
+of held pages.
 
 Of the block's 30 deliberate test bugs, 26 are killed, m68 among them,
 which was drawn when the detector's pipelining rewrote m56's line. m43 and
@@ -708,11 +709,12 @@ m48 are waived, m47 is proved equivalent with eqy, and m55 is proved
 equivalent from reset with SymbiYosys (dv/known_issues.txt gives each
 reason).
 
-`make gate-ra` passes on this tree. The synthesized small build (297,044
-cells, macros included, +0.96 ns of setup slack) delivers the burst of
+`make gate-ra` passes on this tree. The synthesized small build (296,769
+cells, macros included, +1.20 ns of setup slack) delivers the burst of
 `lone_9600` equal to the model in 894,508 cycles, and started from unknown values it has every control
-output known after reset and reads back its ID and BUILD registers. The units
-that meet the clock in synthesis are laid out (see Layout).
+output known after reset and reads back its ID and BUILD registers. Every unit
+is laid out, the detector and the canceller by their sub-modules (see
+Layout).
 
 ### Known issues of the random-access demodulator
 
