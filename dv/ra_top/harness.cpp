@@ -44,7 +44,7 @@ struct Sample {
 
 // Kinds: W write, R read and compare, L read and log, I irq level, S sum of reads,
 // B read against the packets received, D read against the packets not received,
-// P wait for a probed signal, C idle cycles.
+// P wait for a probed signal, C idle cycles, X write with a sample presented in a given cycle.
 struct Access {
   uint64_t before_sample;
   char kind;
@@ -59,6 +59,8 @@ struct Access {
   unsigned carrier;
   std::string name;  // kind P
   uint64_t timeout;
+  unsigned sample_cycle;  // kind X, counted from the setup cycle
+  unsigned ready_cycle;   // kind X, the cycle PREADY must be high in
 };
 
 struct Reset {
@@ -130,7 +132,9 @@ std::vector<uint32_t> number_list(const std::string& text) {
 //   L addr [data [error]]            I level
 //   S addr,addr.. total              B addr carrier
 //   D addr total carrier             P signal value timeout (see TRIGGERS)
-//   C cycles
+//   C cycles                         X addr data error sample_cycle ready_cycle
+// An X write presents sample before_sample itself, in cycle sample_cycle of the access (0 is
+// the setup cycle), which may lie after the PREADY cycle.
 std::vector<Access> read_accesses(const std::string& path) {
   std::vector<Access> accesses;
   std::ifstream file(path);
@@ -144,7 +148,7 @@ std::vector<Access> read_accesses(const std::string& path) {
     std::string second;
     fields >> access.before_sample >> kind >> first >> second;
     access.kind = kind.empty() ? '?' : kind[0];
-    access.write = access.kind == 'W';
+    access.write = access.kind == 'W' || access.kind == 'X';
     access.compare = access.kind == 'R';
     access.expect_error = -1;
     access.strobe = 0xF;
@@ -161,6 +165,11 @@ std::vector<Access> read_accesses(const std::string& path) {
           std::string strobe;
           if (fields >> strobe) access.strobe = static_cast<unsigned>(std::stoul(strobe, nullptr, 0));
         }
+        break;
+      case 'X':
+        access.addr = static_cast<uint32_t>(std::stoll(first, nullptr, 0));
+        access.data = static_cast<uint32_t>(std::stoll(second, nullptr, 0));
+        fields >> access.expect_error >> access.sample_cycle >> access.ready_cycle;
         break;
       case 'I':
         access.data = static_cast<uint32_t>(std::stoll(first, nullptr, 0));
@@ -370,8 +379,23 @@ class Bench {
     top_->rst_n = 1;
   }
 
-  // With a sample, the sample is presented in the setup cycle of the access.
-  bool apb(const Access& access, uint32_t& read_data, bool& error, const Sample* sample = nullptr) {
+  // With a sample, the sample is presented in cycle sample_cycle of the access, counted from the
+  // setup cycle; a cycle past PREADY presents it after the access, with idle cycles before it.
+  bool apb(const Access& access, uint32_t& read_data, bool& error, const Sample* sample = nullptr,
+           unsigned sample_cycle = 0) {
+    unsigned phase = 0;
+    auto step = [&]() {
+      bool now = sample && phase == sample_cycle;
+      if (now) drive_sample(*sample);
+      tick();
+      if (now) {
+        top_->s_axis_tvalid = 0;
+        top_->s_axis_tuser = 0;
+        samples_presented_++;
+        last_sample_cycle_ = cycle_ - 1;
+      }
+      phase++;
+    };
     top_->psel = 1;
     top_->penable = 0;
     top_->pwrite = access.write;
@@ -379,37 +403,38 @@ class Bench {
     top_->pwdata = access.data;
     top_->pstrb = access.write ? access.strobe : 0;
     top_->pprot = 0;
-    if (sample) {
-      drive_sample(*sample);
-      tick();
-      top_->s_axis_tvalid = 0;
-      top_->s_axis_tuser = 0;
-      samples_presented_++;
-    } else {
-      tick();
-    }
+    step();
     top_->penable = 1;
     unsigned wait = 0;
     while (true) {
       top_->eval();
       if (top_->pready) break;
-      tick();
+      step();
       if (++wait > kApbTimeout) {
         std::printf("ERROR: APB access to 0x%04x held PREADY low for %u cycles\n", access.addr, kApbTimeout);
         return false;
       }
     }
+    ready_phase_ = phase;
     read_data = top_->prdata;
     error = top_->pslverr;
-    tick();
+    step();
     top_->psel = 0;
     top_->penable = 0;
     top_->pstrb = 0xF;
+    if (sample && sample_cycle >= phase) {
+      while (phase < sample_cycle) step();
+      step();
+    }
     return true;
   }
 
+  unsigned ready_phase() const { return ready_phase_; }
+  uint64_t last_sample_cycle() const { return last_sample_cycle_; }
+
   void present_sample(const Sample& sample) {
     drive_sample(sample);
+    last_sample_cycle_ = cycle_;
     tick();
     top_->s_axis_tvalid = 0;
     top_->s_axis_tuser = 0;
@@ -555,6 +580,8 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t last_output_cycle_ = 0;
   uint64_t samples_presented_ = 0;
+  uint64_t last_sample_cycle_ = 0;
+  unsigned ready_phase_ = 0;
   uint64_t stall_until_ = 0;
   std::map<unsigned, std::vector<Packet>> received_;
   std::map<unsigned, std::vector<uint64_t>> received_at_;  // samples presented when each packet began
@@ -879,7 +906,11 @@ int main(int argc, char** argv) {
     }
     uint32_t data = 0;
     bool error = false;
-    if (!bench.apb(access, data, error, sample)) return false;
+    if (!bench.apb(access, data, error, sample, access.kind == 'X' ? access.sample_cycle : 0)) return false;
+    if (access.kind == 'X' && bench.ready_phase() != access.ready_cycle)
+      scorer.error("ERROR: APB W 0x%04x before sample %llu: PREADY in cycle %u of the access, expected %u\n",
+                   access.addr, static_cast<unsigned long long>(access.before_sample), bench.ready_phase(),
+                   access.ready_cycle);
     if (log.is_open())
       log << access.before_sample << " " << access.kind << " " << access.addr << " "
           << (access.write ? access.data : data) << " " << error << " " << bench.irq() << "\n";
@@ -980,6 +1011,17 @@ int main(int argc, char** argv) {
         if (!arm(access)) return 1;
         while (next_access < accesses.size() && accesses[next_access].before_sample == access.before_sample)
           waiting.push_back(accesses[next_access++]);
+        continue;
+      }
+      if (access.kind == 'X') {
+        if (presented || access.before_sample != k) {
+          scorer.error("ERROR: the write before sample %llu cannot present its sample\n",
+                       static_cast<unsigned long long>(access.before_sample));
+          continue;
+        }
+        if (!run_access(access, &samples[k])) return 1;
+        presented = true;
+        next_sample_cycle = bench.last_sample_cycle() + options.spacing;
         continue;
       }
       if (!run_access(access, nullptr)) return 1;
