@@ -207,6 +207,29 @@ def test_flush_in_pending_injects_at_the_flush(stream):
     assert [f.status for f in line.frames] == [seq.RETUNE, seq.CUT, seq.RETUNE, seq.DONE]
 
 
+def test_flush_while_a_marker_is_due_injects_after_it(stream):
+    samples, marks, cfg, _ = stream
+    taps = {0: coefficient_banks()[2], 1: coefficient_banks()[2]}
+    moved = replace(cfg, bank=1)
+    flushed = replace(cfg, freq=(cfg.freq + 0x01000000) & 0xFFFFFFFF)
+    inside = marks[1] + cfg.offset + 2000
+    first = timeline.run(samples, marks, 0, [timeline.HostEvent(0, cfg)], taps)
+    due = first.ends[first.frames[1].number] + timeline.INJECTION_DELAY
+    commit = [timeline.HostEvent(0, cfg), timeline.HostEvent(inside, moved)]
+
+    for sample in (due - 40, due, due + 1):
+        line = timeline.run(samples, marks, 0,
+                            commit + [timeline.HostEvent(sample, flushed, flush=True)], taps)
+        assert [m[0] for m in line.injections[1:]] == [due, due + 1]
+        assert line.injections[2][1] == timeline.chan_fields(flushed)
+        assert [f.status for f in line.frames] == [seq.RETUNE, seq.DONE, seq.RETUNE, seq.DONE]
+        assert line.frames[3].cfg == flushed
+
+    # a commit is refused while the marker is due
+    with pytest.raises(timeline.TimelineError):
+        timeline.run(samples, marks, 0, commit + [timeline.HostEvent(due, flushed)], taps)
+
+
 def test_flush_cuts_the_frame_in_collection_and_offers_every_step(stream):
     samples, marks, cfg, period = stream
     taps = {0: coefficient_banks()[2]}

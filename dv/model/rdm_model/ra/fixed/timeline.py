@@ -120,6 +120,7 @@ def collect(items, marks, events, carrier=0):
     deferred = None
     last_end = None
     due = None          # injection sample of the last marker
+    held = None         # a flush waiting for the marker of sample `due`
     current = None      # (frame, first item index)
 
     def apply(event, sample, injection):
@@ -136,15 +137,18 @@ def collect(items, marks, events, carrier=0):
         applies.append((sample, active, changed))
 
     def host_event(event):
-        nonlocal current, deferred
+        nonlocal current, deferred, held
         if last_end is not None and 0 <= event.sample - last_end < MARGIN:
             raise TimelineError("carrier %d: event at %d is %d samples after a frame end"
                                 % (carrier, event.sample, event.sample - last_end))
         if current is not None and event.sample - current[0].first_stamp <= MARGIN:
             raise TimelineError("carrier %d: event at %d is %d samples after a frame start"
                                 % (carrier, event.sample, event.sample - current[0].first_stamp))
-        # a marker still due holds off the apply of a flush and refuses a commit
-        if due is not None and event.sample <= due:
+        # A marker still due refuses a commit and holds off the apply of a flush. The marker
+        # issues in the sweep of sample `due`, which ends before the next sample is accepted,
+        # so the held flush injects at due + 1.
+        waits = due is not None and event.sample <= due
+        if waits and (not event.flush or held is not None):
             raise TimelineError("carrier %d: event at %d while the marker of sample %d is due"
                                 % (carrier, event.sample, due))
         if event.flush:
@@ -153,15 +157,22 @@ def collect(items, marks, events, carrier=0):
                 current[0].status = seq.CUT
                 frames.append(current[0])
                 current = None
-            apply(event, event.sample, event.sample)
+            if waits:
+                held = event
+            else:
+                apply(event, event.sample, event.sample)
         elif current is not None:
             deferred = event
         else:
             apply(event, event.sample, event.sample)
 
     def advance(stamp):
-        nonlocal next_mark, next_event, latched
+        nonlocal next_mark, next_event, latched, held
         while True:
+            if held is not None and due + 1 <= stamp:
+                event, held = held, None
+                apply(event, due + 1, due + 1)
+                continue
             mark = marks[next_mark] if next_mark < len(marks) else None
             event = events[next_event] if next_event < len(events) else None
             if event is not None and event.sample <= stamp and (mark is None or event.sample <= mark):
