@@ -1205,6 +1205,302 @@ def flush_case(name, rng, builds, where, probe=None):
     return case
 
 
+# CYCLE AND SAMPLE EDGES
+
+READY_CYCLE = 7         # PREADY of a COMMAND that admission checks, counted from its setup cycle
+EDGE_SPACING = 64       # cycles a sample; every item and marker slot of the carrier falls more
+                        # than 20 cycles away from the edge under test
+
+
+def timed_command(program, sample, carrier, presented, flush=False):
+    """A COMMAND that presents input sample `sample` itself, `presented` cycles after its PREADY
+    cycle, after the idle cycles that keep EDGE_SPACING. Returns the sample of the host event,
+    the first one accepted from the cycle in which the command can first apply (the cycle after
+    PREADY for a commit, one later for a flush, whose pulse blocks that cycle)."""
+    word = carrier | (FLUSH if flush else COMMIT)
+    reason = program.control.command(carrier, not flush, flush)
+    if reason is not None:
+        raise ScenarioError("the command before sample %d was refused: %s" % (sample, reason))
+    cycle = READY_CYCLE + presented
+    program.line(sample, "C", EDGE_SPACING - 1 - cycle)
+    program.line(sample, "X", COMMAND, word, 0, cycle, READY_CYCLE)
+    cfg = program.control.car[carrier].shadow
+    program.control.apply(carrier)
+    program.control.drained(carrier)
+    event = sample if presented >= (1 if flush else 0) else sample + 1
+    program.events[carrier].append(timeline.HostEvent(event, cfg, flush))
+    return event
+
+
+def retune_plan(rng, rate, sets, first_bursts=True):
+    """Traffic frame 0 under sets[0], frames 1 (RETUNE) and 2 under sets[1]."""
+    fmt = fmt_of(rate, replicas=2, **RATE_SHAPES[rate])
+    frames = [(sets[0], bursts_in(fmt, rng, [(0, 1)]) if first_bursts else [])]
+    frames += [(sets[1], bursts_in(fmt, rng, [(0, 1)])) for _ in range(2)]
+    return Plan(0, frames, required={1: []})
+
+
+def first_frame(name, plan, marks, builds, rng, sets, noise_rate):
+    """Samples, and traffic frame 0 with its last stamp as the first set alone collects it."""
+    before = Program(builds[0])
+    start_program(before, banks_for(sets))
+    before.set_carrier(0, 0, sets[0])
+    probe = Case(name, synthesize(air_of([plan]), marks, case_length([plan], marks), rng,
+                                  noise_for(noise_rate)), marks, {builds[0]: before})
+    model(probe, {builds[0]: before}, marks)
+    line = probe.lines[0]
+    frame = frame_at(line, marks, 0, sets[0])
+    if frame is None or frame.bank is None:
+        raise ScenarioError("traffic frame 0 was not collected")
+    return probe.samples, frame, line.ends[frame.number]
+
+
+def packets_with(case, marks, markers=None, carrier=0):
+    """A carrier's packets with the channelizer markers and marks given, the host events kept."""
+    events = next(iter(case.programs.values())).events[carrier]
+    taps = coefficient_banks()
+    banks = {e.cfg.bank: taps[e.cfg.rate] for e in events if e.cfg.enable}
+    markers = case.lines[carrier].injections if markers is None else markers
+    items = timeline.channel_items(case.samples, markers, banks)
+    frames = timeline.collect(items, marks, events, carrier)[0]
+    results = [receiver.receive(f.bank, f.cfg, f.number) for f in frames if f.bank is not None]
+    return out.packets(carrier, [item for result in results for item in result.items])
+
+
+def differs(case, name, packets):
+    """Fails the case when `packets` equal the model's, so that it could not see the change."""
+    expected = case.lines[0].packets()
+    if packets == expected:
+        raise ScenarioError("%s gives the same packets" % name)
+    words = ["%08x against %08x" % (b[2][0], a[2][0]) for a, b in zip(packets, expected) if a != b]
+    case.truth.append("# %s: info word 1 %s"
+                      % (name, ", ".join(words) or "the same, other words differ"))
+
+
+def edge_spacing(case):
+    for build, spacing in case.spacing.items():
+        if spacing > EDGE_SPACING:
+            raise ScenarioError("%s needs %d cycles a sample" % (build, spacing))
+        case.spacing[build] = EDGE_SPACING
+
+
+def inject_edge(name, rng, builds, presented):
+    """A retune of carrier 0 committed 128 input samples after traffic frame 0's last stored
+    sample e, with no frame in collection, so that it injects at the first sample accepted from
+    its apply cycle on. Sample e + 128 is accepted `presented` cycles after the apply cycle
+    (-1, 0 or 1), so the injection sample is e + 129, e + 128 or e + 128."""
+    gap = 2048
+    fmt = fmt_of(9600, replicas=2, **RATE_SHAPES[9600])
+    cfg = carrier_cfg(fmt, 20000.0, 0)
+    moved = replace(cfg, freq=tx.word_from_frequency(-45000.0) & 0xFFFFFFFF, bank=1)
+    plan = retune_plan(rng, 9600, [cfg, moved])
+    marks = layout([plan], gap)
+    samples, frame, end = first_frame(name, plan, marks, builds, rng, [cfg, moved], 2)
+    at = end + timeline.INJECTION_DELAY
+    programs = {}
+    for build in builds:
+        p = Program(build)
+        start_program(p, banks_for([cfg, moved]))
+        p.set_carrier(0, 0, cfg)
+        p.shadow(at - ALIGN, 0, moved)
+        injection = timed_command(p, at, 0, presented)
+        programs[build] = p
+    case = finish(name, [plan], marks, programs, rng, gap, samples=samples)
+    edge_spacing(case)
+    statuses = [f.status for f in case.lines[0].frames]
+    if statuses != [seq.RETUNE, seq.DONE, seq.RETUNE, seq.DONE]:
+        raise ScenarioError("frame statuses %s" % statuses)
+    markers = case.lines[0].injections
+    if markers[-1][0] != injection:
+        raise ScenarioError("the model injects at %d, not at %d" % (markers[-1][0], injection))
+    other = at + 1 if injection == at else at
+    differs(case, "an injection at %d" % other,
+            packets_with(case, marks, markers[:-1] + [(other,) + tuple(markers[-1][1:])]))
+    case.truth.append("# frame %d ends at stamp %d; sample %d accepted %d cycles after the apply "
+                      "cycle; injection sample %d" % (frame.number, end, at, presented, injection))
+    return case
+
+
+def inject_wait_edge(name, rng, builds):
+    """A retune of carrier 0 committed in the middle of traffic frame 0, which it waits for.
+    The injection sample is e + 128 for the frame's last stored sample e, and the case fails at
+    generation unless e + 127 and e + 129 each give other packets."""
+    gap = 2048
+    fmt = fmt_of(9600, replicas=2, **RATE_SHAPES[9600])
+    cfg = carrier_cfg(fmt, 20000.0, 0)
+    moved = replace(cfg, freq=tx.word_from_frequency(-45000.0) & 0xFFFFFFFF, bank=1)
+    plan = retune_plan(rng, 9600, [cfg, moved])
+    marks = layout([plan], gap)
+    samples, frame, end = first_frame(name, plan, marks, builds, rng, [cfg, moved], 2)
+    middle = ALIGN * ((frame.first_stamp + end) // 2 // ALIGN)
+    programs = {}
+    for build in builds:
+        p = Program(build)
+        start_program(p, banks_for([cfg, moved]))
+        p.set_carrier(0, 0, cfg)
+        pending = admit.state_word(p.control, 0, collecting=True) & ~3 | admit.PENDING
+        p.shadow(middle - ALIGN, 0, moved)
+        p.command(middle, 0)
+        p.read(middle, carrier_reg(0, STATE), pending, 0)
+        programs[build] = p
+    case = finish(name, [plan], marks, programs, rng, gap, samples=samples)
+    statuses = [f.status for f in case.lines[0].frames]
+    if statuses != [seq.RETUNE, seq.DONE, seq.RETUNE, seq.DONE]:
+        raise ScenarioError("frame statuses %s" % statuses)
+    markers = case.lines[0].injections
+    injection = end + timeline.INJECTION_DELAY
+    if markers[-1][0] != injection:
+        raise ScenarioError("the model injects at %d, not at %d" % (markers[-1][0], injection))
+    for other in (injection - 1, injection + 1):
+        differs(case, "an injection at %d" % other,
+                packets_with(case, marks, markers[:-1] + [(other,) + tuple(markers[-1][1:])]))
+    case.truth.append("# commit before sample %d, frame %d ends at stamp %d, injection sample %d"
+                      % (middle, frame.number, end, injection))
+    return case
+
+
+def flush_due(name, rng, builds, presented):
+    """A retune of carrier 0 committed in the middle of traffic frame 0 (no bursts) injects at
+    I = e + 128, and a FLUSH with another frequency and bank meets its marker. Sample I is
+    accepted `presented` cycles after the first cycle in which the flush could apply (1, 0 or
+    -1), so the flush waits for the marker in each case and injects at I + 1."""
+    gap = 2048
+    fmt = fmt_of(9600, replicas=2, **RATE_SHAPES[9600])
+    cfg = carrier_cfg(fmt, 20000.0, 0)
+    moved = replace(cfg, freq=tx.word_from_frequency(-45000.0) & 0xFFFFFFFF, bank=1)
+    flushed = replace(cfg, freq=tx.word_from_frequency(45000.0) & 0xFFFFFFFF, bank=0)
+    plan = retune_plan(rng, 9600, [cfg, flushed], first_bursts=False)
+    marks = layout([plan], gap)
+    samples, frame, end = first_frame(name, plan, marks, builds, rng, [cfg, moved, flushed], 2)
+    middle = ALIGN * ((frame.first_stamp + end) // 2 // ALIGN)
+    due = end + timeline.INJECTION_DELAY
+    programs = {}
+    for build in builds:
+        p = Program(build)
+        start_program(p, banks_for([cfg, moved, flushed]))
+        p.set_carrier(0, 0, cfg)
+        p.shadow(middle - ALIGN, 0, moved)
+        p.command(middle, 0)
+        p.shadow(due - ALIGN, 0, flushed)
+        timed_command(p, due, 0, presented + 1, flush=True)
+        programs[build] = p
+    case = finish(name, [plan], marks, programs, rng, gap, samples=samples)
+    edge_spacing(case)
+    statuses = [f.status for f in case.lines[0].frames]
+    if statuses != [seq.RETUNE, seq.DONE, seq.RETUNE, seq.DONE]:
+        raise ScenarioError("frame statuses %s" % statuses)
+    markers = case.lines[0].injections
+    if [m[0] for m in markers[-2:]] != [due, due + 1]:
+        raise ScenarioError("the model injects at %s, not at %d and %d"
+                            % ([m[0] for m in markers], due, due + 1))
+    differs(case, "the flush injected at %d" % (due + 2),
+            packets_with(case, marks, markers[:-1] + [(due + 2,) + tuple(markers[-1][1:])]))
+    differs(case, "the flush's marker alone at %d" % due,
+            packets_with(case, marks, markers[:-2] + [(due,) + tuple(markers[-1][1:])]))
+    case.truth.append("# commit before sample %d, frame %d ends at stamp %d, its marker at %d; "
+                      "sample %d accepted %d cycles after the flush could first apply"
+                      % (middle, frame.number, end, due, due, presented))
+    return case
+
+
+def frame_edge(name, rng, builds):
+    """Traffic frames of carrier 0 at OFFSET 0 whose mark + OFFSET falls exactly on an item's
+    stamp, one input sample before it and one after it. The first two start at that item and
+    the third at the next one, and the case fails at generation unless a start moved by one
+    input sample either way gives other packets."""
+    gap = 2048
+    fmt = fmt_of(9600, replicas=2, **RATE_SHAPES[9600])
+    cfg = carrier_cfg(fmt, 20000.0, 0, offset=0)
+    plan = Plan(0, [(cfg, [traffic.make_burst(fmt, rng, (0, 1), delta=0.0)]) for _ in range(3)])
+    marks = layout([plan], gap)
+    taps = coefficient_banks()
+    grid = timeline.channel_items(np.zeros((case_length([plan], marks), 2), dtype=np.int64),
+                                  [(0, timeline.chan_fields(cfg), 0)], {cfg.bank: taps[cfg.rate]})
+    stamps = grid[:, 0]
+    wanted = []
+    for j, shift in enumerate((0, -1, 1)):
+        item = int(stamps[np.searchsorted(stamps, marks[j + 1] + cfg.offset)])
+        marks[j + 1] = item - cfg.offset + shift
+        wanted.append(item + (item_spacing(cfg) if shift > 0 else 0))
+    programs = {}
+    for build in builds:
+        p = Program(build)
+        standard_host(p, [plan], marks, gap)
+        programs[build] = p
+    case = finish(name, [plan], marks, programs, rng, gap)
+    frames = case.lines[0].frames
+    if [f.status for f in frames] != [seq.RETUNE, seq.DONE, seq.DONE, seq.DONE]:
+        raise ScenarioError("frame statuses %s" % [f.status for f in frames])
+    if [f.first_stamp for f in frames[1:]] != wanted:
+        raise ScenarioError("frames start at %s, not at %s"
+                            % ([f.first_stamp for f in frames[1:]], wanted))
+    for shift in (-1, 1):
+        differs(case, "starts moved by %d" % shift,
+                packets_with(case, [m + shift for m in marks]))
+    case.truth.append("# marks %s, traffic frames from stamps %s" % (marks, wanted))
+    return case
+
+
+OFFSET_MAX = (1 << 24) - 1     # SH_OFFSET is 24 bits
+
+
+def frame_edge_max(name, rng, builds):
+    """OFFSET 2^24 - 1 on carriers 0 to 2, whose channelizers restart one input sample apart,
+    so that one mark puts mark + OFFSET exactly on an item of carrier 0, one input sample before
+    an item of carrier 1 and one after an item of carrier 2. A frame of that length takes one
+    mark period per edge, so the three edges share one frame on three carriers, and the case
+    runs on the large build alone."""
+    if "large" not in builds:
+        raise ScenarioError("the case needs three carriers")
+    fmt = fmt_of(9600, replicas=2, **RATE_SHAPES[9600])
+    order = (2, 0, 1)                    # carrier 2 restarts first, carrier 1 last
+    first, mark = 2048, 4096
+    plans, starts = [], {}
+    for carrier in range(3):
+        near = carrier_cfg(fmt, ISOLATION_FREQS[carrier], 0, i_max=1)
+        far = replace(near, offset=OFFSET_MAX)
+        bursts = [traffic.make_burst(fmt, rng, (0, 1), delta=0.0)]
+        plans.append(Plan(carrier, [(far, bursts)]))
+        starts[carrier] = near
+    taps = coefficient_banks()
+    restart = {c: 64 + order.index(c) for c in range(3)}
+    near = starts[0]
+    grid = timeline.channel_items(np.zeros((mark + OFFSET_MAX + 64, 2), dtype=np.int64),
+                                  [(restart[0], timeline.chan_fields(near), 0)],
+                                  {near.bank: taps[near.rate]})[:, 0]
+    item = int(grid[np.searchsorted(grid, mark + OFFSET_MAX)])
+    marks = [first, item - OFFSET_MAX]
+    step = item_spacing(near)
+    wanted = {0: item, 1: item + 1, 2: item - 1 + step}
+
+    p = Program("large")
+    start_program(p, {0: near.rate})
+    for carrier in range(3):
+        p.shadow(0, carrier, starts[carrier])
+    for carrier in order:
+        p.command(restart[carrier], carrier)
+    later = first + near.offset + ALIGN
+    for plan in plans:
+        p.set_carrier(later, plan.carrier, plan.frames[0][0])
+    programs = {"large": p}
+    case = finish(name, plans, marks, programs, rng, 2048)
+    for carrier in range(3):
+        frames = case.lines[carrier].frames
+        if [f.status == seq.RETUNE for f in frames] != [True, False] or frames[1].bank is None:
+            raise ScenarioError("carrier %d frame statuses %s" % (carrier, [f.status for f in frames]))
+        if frames[1].first_stamp != wanted[carrier]:
+            raise ScenarioError("carrier %d starts at %d, not at %d"
+                                % (carrier, frames[1].first_stamp, wanted[carrier]))
+    for shift in (-1, 1):
+        moved = [m + shift for m in marks]
+        same = all(packets_with(case, moved, carrier=c) == case.lines[c].packets() for c in range(3))
+        if same:
+            raise ScenarioError("starts moved by %d give the same packets" % shift)
+    case.truth.append("# mark %d + OFFSET %d = %d; carriers 0 to 2 start at %s"
+                      % (marks[1], OFFSET_MAX, marks[1] + OFFSET_MAX, wanted))
+    return case
+
+
 # ERROR CASES
 
 def frame_short(rng, builds):
@@ -1886,6 +2182,15 @@ CASES = {
     "inject_after": lambda rng, builds: inject_case("inject_after", rng, builds, 9600, "after"),
     "inject_idle": lambda rng, builds: inject_case("inject_idle", rng, builds, 4800, "idle"),
     "inject_flush": lambda rng, builds: inject_case("inject_flush", rng, builds, 9600, "flush"),
+    "inject_edge_prev": lambda rng, builds: inject_edge("inject_edge_prev", rng, builds, -1),
+    "inject_edge_same": lambda rng, builds: inject_edge("inject_edge_same", rng, builds, 0),
+    "inject_edge_next": lambda rng, builds: inject_edge("inject_edge_next", rng, builds, 1),
+    "inject_edge_wait": lambda rng, builds: inject_wait_edge("inject_edge_wait", rng, builds),
+    "flush_due_before": lambda rng, builds: flush_due("flush_due_before", rng, builds, 1),
+    "flush_due_same": lambda rng, builds: flush_due("flush_due_same", rng, builds, 0),
+    "flush_due_after": lambda rng, builds: flush_due("flush_due_after", rng, builds, -1),
+    "frame_edge_zero": lambda rng, builds: frame_edge("frame_edge_zero", rng, builds),
+    "frame_edge_max": lambda rng, builds: frame_edge_max("frame_edge_max", rng, ["large"]),
 }
 for _seed in range(1, 200):
     CASES["soak_%d" % _seed] = (lambda seed: lambda rng, builds: soak(rng, builds, seed))(_seed)

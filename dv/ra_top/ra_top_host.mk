@@ -17,12 +17,15 @@ RA_HOST_CASES_small := apb_rules counters_irq sic_commit retune commit_inside co
                        inject_inside_4800 inject_inside_2400 inject_last inject_back inject_after \
                        inject_idle inject_flush flush_collect flush_sic frame_short header_errors duplicate \
                        sink_stall saturation sub_saturation reset_traffic reset_short soak_1
+RA_HOST_CASES_large += inject_edge_prev inject_edge_same inject_edge_next inject_edge_wait flush_due_before flush_due_same flush_due_after frame_edge_zero
+RA_HOST_CASES_small += inject_edge_prev inject_edge_same inject_edge_next inject_edge_wait flush_due_before flush_due_same flush_due_after frame_edge_zero
 # Cases on the probe build (large only): flushes timed on the canceller and the decoder, and
 # the short worst load, whose frames are timed in SIC.
 RA_PROBE_CASES      := flush_can flush_dec worst_load_ci
 # Long cases, outside CI: the worst admitted load, the W4 transition, the dropped frames and the
 # soak seeds.
 RA_LONG_CASES       := time_sharing worst_load w4_transition dropped_frames
+RA_LONG_CASES       += frame_edge_max
 RA_SOAK_SEEDS       ?= $(shell seq 2 41)
 
 .PHONY: ra-host ra-long ra-worst-load
@@ -72,6 +75,7 @@ $(foreach c,$(RA_PROBE_CASES),$(eval $(call ra_host_run,$(c),large_probe,900)))
 $(foreach c,time_sharing dropped_frames,$(eval $(call ra_host_run,$(c),large_probe,3600)))
 $(eval $(call ra_host_run,worst_load,large_probe,7200))
 $(eval $(call ra_host_run,w4_transition,large,3600))
+$(eval $(call ra_host_run,frame_edge_max,large,7200))
 $(foreach s,$(RA_SOAK_SEEDS),$(foreach b,$(RA_BUILDS),$(eval $(call ra_host_run,soak_$(s),$(b),3600))))
 
 # Isolation: carrier 0 delivers the same packets with and without host activity on the others,
@@ -93,6 +97,7 @@ RA_WORST_RESULTS := $(RESULTS)/test/ra_top_worst_load_large_probe.result
 RA_LONG_RESULTS := $(foreach c,time_sharing worst_load dropped_frames,$(RESULTS)/test/ra_top_$(c)_large_probe.result) \
                    $(RESULTS)/test/ra_top_w4_transition_large.result \
                    $(foreach s,$(RA_SOAK_SEEDS),$(foreach b,$(RA_BUILDS),$(RESULTS)/test/ra_top_soak_$(s)_$(b).result))
+RA_LONG_RESULTS += $(RESULTS)/test/ra_top_frame_edge_max_large.result
 TEST_RESULTS += $(RA_HOST_RESULTS)
 
 ra-host: $(RA_HOST_RESULTS)
