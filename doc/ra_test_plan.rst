@@ -61,8 +61,11 @@ applies at once, and so does a flush, which cuts the frame in collection.
 Both inject at the next input sample. The collector is done with a frame at most
 66·NUM_CAR + 50 cycles after its last sample, which is under 32 input samples
 at every spacing the cases use, so the model refuses an event within 32
-input samples after a frame's first or last sample, and an event before the
-injection sample of a marker of the carrier that is still due. A flush that
+input samples after a frame's first or last sample, and a commit before the
+injection sample of a marker of the carrier that is still due. A flush made
+then waits for that marker and injects at the next input sample, because the
+marker issues in the sweep of its own sample and that sweep has issued before
+the next sample is accepted. A flush that
 can meet a frame in SIC gives that frame one alternative per step it may end
 after (flushed after 0, 1, .. steps, flushed in its last step, or not
 flushed at all), and the harness keeps the alternatives that agree with every
@@ -88,9 +91,10 @@ The model tests run in ``make test`` with the other model self-checks.
   commit made at that sample, a retune made before a frame's last stored
   sample waits for it while one 32 samples after its end does not, an event
   just after a frame's first sample is refused, a flush that takes over a
-  waiting retune injects at its own sample, a flush cuts the frame in
-  collection and offers every step of the frame in SIC, and a disabled
-  carrier holds its frame number at zero.
+  waiting retune injects at its own sample, a flush made while the marker of
+  a waiting retune is due injects at the sample after that marker, a flush
+  cuts the frame in collection and offers every step of the frame in SIC,
+  and a disabled carrier holds its frame number at zero.
 * Receiver checks on stored frames: a clean lone burst is delivered once,
   both replicas are cancelled and the residual is below −25 dB of the burst;
   a collision 10 dB apart delivers both bursts, the stronger first; twin
@@ -158,7 +162,8 @@ PAGES_USED and IRQ_STATUS against the model, during the run where the model
 can state them and after the drain. Besides the case formats above, the
 harness takes a reset schedule (``resets.txt``), a sink stall schedule
 (``stall.txt``), reads with alternatives, reads checked against the packets
-received, sums of reads, the ``irq`` level, idle cycles and waits on a named
+received, sums of reads, the ``irq`` level, idle cycles, writes that present
+an input sample in a given cycle of their own access, and waits on a named
 signal of the design.
 
 ==============  ======  ================================================================
@@ -204,6 +209,26 @@ inject_flush    both    a commit of frequency and bank in the middle of a frame 
                         sym/s, taken over by a FLUSH later in that frame, half an item
                         off the grid; the frame is CUT and the injection sample is the
                         first one after the flush
+inject_edge     both    a commit of frequency and bank at 9,600 sym/s 128 input samples
+_prev                   after a frame's last stored sample e, with no frame in
+                        collection; sample e + 128 is accepted one cycle before the
+                        apply cycle, so the injection sample is e + 129
+inject_edge     both    the same with sample e + 128 accepted in the apply cycle; the
+_same                   injection sample is e + 128
+inject_edge     both    the same with sample e + 128 accepted one cycle after the apply
+_next                   cycle; the injection sample is e + 128
+inject_edge     both    a commit of frequency and bank in the middle of a frame at 9,600
+_wait                   sym/s; the injection sample is e + 128, and an injection at
+                        e + 127 or e + 129 would change the packets
+flush_due       both    a commit of frequency and bank waits for a frame without bursts
+_before                 and injects at I = e + 128; a FLUSH of another frequency and
+                        bank, whose first possible apply cycle is one cycle before
+                        sample I is accepted, waits for the commit's marker and injects
+                        at I + 1; the frame after the RETUNE frame shows both restarts
+flush_due_same  both    the same with that apply cycle the one in which sample I is
+                        accepted
+flush_due       both    the same with it one cycle after that one
+_after
 flush_collect   both    a FLUSH late in a frame's collection; the frame is CUT, the
                         frames before and after are resolved
 flush_sic       both    a FLUSH 40 input samples after a frame's hand-over; the frame
@@ -216,6 +241,9 @@ flush_dec       large   the same flush written after the demodulator's ``done``,
 frame_short     both    a mark period one input sample short of a frame (no frame lost,
                         because items come every 8·D input samples), then one item and
                         one sample short, which gives SHORT (review W1)
+frame_edge      both    OFFSET 0 and three frames whose mark + OFFSET falls exactly on an
+_zero                   item's stamp, one input sample before it and one after it; the
+                        first two start at that item and the third at the next one
 header_errors   both    a bad CRC, a replica count against the set, the own slot
                         missing, a twin outside the frame and a twin equal to the own
                         slot; four HEADER and one CRC outcome at least
@@ -259,12 +287,27 @@ worst_load_ci   large   four carriers at 9,600 sym/s with N_S = 5, L_S = 48, R·
 Each inject case fails at generation unless the model's packets change when
 the injection sample moves to the other side of the rule, onto the grid for
 the cases of the first sample after the apply and two input samples after
-the frame's last stored sample for those of the 128-sample rule. The edges
-of the rule fall on cycles that the harness cannot place an access on,
-because the last sample reaches the collector after the channelizer's
-delay. The cases therefore take the nearest placements that the
-specification decides alone: before the last stored sample is accepted, and
-32 input samples or more after it.
+the frame's last stored sample for those of the 128-sample rule. The cases
+from inject_inside_4800 to inject_flush place the command between input
+samples, before the last stored sample is accepted or 32 input samples or
+more after it.
+
+The inject_edge and flush_due cases place a command against one input sample
+to the cycle. The harness presents that sample itself during the COMMAND or
+just after it, and fails the run unless PREADY comes in the seventh cycle of
+the access phase. A commit can apply from the cycle after PREADY and a flush
+from the cycle after its pulse. The samples are 64 cycles apart, so no item
+of the carrier reaches the collector within 20 cycles of that cycle (an item
+comes at least 65 cycles after its sample) and a marker slot falls in the
+sweep of its own sample. Every one of these cases fails at generation unless
+an injection one input sample away gives other packets, and the flush_due
+cases also unless a flush that did not wait gives other packets. The
+frame_edge cases fail at generation unless the frame starts moved by one
+input sample either way give other packets. To see that the runs can fail, we
+ran inject_edge_same, flush_due_same and frame_edge_zero in both builds
+against the packets of a model with the injection one sample later, with the
+flush injecting at the commit's sample, and with every start one sample
+later, and each run failed on info word 1 of one packet.
 
 The peeling chains of the worst-load cases are built so that every pass has
 work. Burst p of a chain sits in slots s and s − 1, and its lower copy
@@ -295,6 +338,11 @@ dropped_frames  large   the worst_load traffic at the channelizer's minimum spac
                         20 cycles, below the SIC minimum; every frame delivered whole or
                         not at all, FRAMES plus FRAMES_DROPPED equal the frames started,
                         and every frame timed in SIC on the probe build
+frame_edge      large   OFFSET 2^24 − 1 (the largest) on carriers 0 to 2, whose
+_max                    channelizers restart one input sample apart, so that one mark
+                        puts mark + OFFSET exactly on an item of carrier 0, one input
+                        sample before one of carrier 1 and one after one of carrier 2;
+                        16.8 million input samples at 20 cycles a sample
 soak_2 .. 41    both    the soak on more seeds and more frames
 ==============  ======  ================================================================
 
@@ -590,17 +638,16 @@ Open points
 * The collector's testbench starts too few frames for the frame number to
   wrap at 2^16, and its items trail the sample count by at most 24,000
   samples, not the 2^15 that the stamp extension allows.
-* The injection rule is not pinned at its cycle edges. A commit accepted in
-  the cycle of a frame's last sample at the collector takes the first-sample
-  rule, and one accepted a cycle earlier the 128-sample rule, but the
-  harness places accesses between input samples and the model refuses an
-  event within 32 input samples after a frame's end. inject_last and
-  inject_after are the nearest cases on either side.
-* A flush accepted while the marker of a waiting commit is still due applies
-  only after that marker, and its own marker then comes at the first sample
-  accepted from that apply on. The model refuses such an event, because that
-  sample depends on the cycle in which the due flag falls, and no case
-  reaches it.
+* The edge between the two injection rules is not reached. A commit
+  accepted in the cycle of a frame's last sample at the collector takes the
+  first-sample rule, and one accepted a cycle earlier the 128-sample rule,
+  but that cycle follows the sample by the channelizer's delay, which no
+  port shows. inject_last and inject_after are the nearest cases on either
+  side. Each rule alone is pinned at its edges (inject_edge).
+* The largest OFFSET is checked in one frame on three carriers of the large
+  build only (frame_edge_max), because a frame of that offset takes 2^24
+  input samples, and the small build's one carrier would need one such
+  frame per edge.
 * The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
   results). Seed 9 first drew a frame format whose commit the active bound
   refuses, and the generator now draws the format again in that case.
