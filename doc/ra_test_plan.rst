@@ -647,7 +647,8 @@ Open points
 * The largest OFFSET is checked in one frame on three carriers of the large
   build only (frame_edge_max), because a frame of that offset takes 2^24
   input samples, and the small build's one carrier would need one such
-  frame per edge.
+  frame per edge. The case passes on this tree, and its run in
+  ``make ra-long`` takes 74 minutes.
 * The soak seeds 2 to 41 of ``make ra-long`` pass in both builds (80
   results). Seed 9 first drew a frame format whose commit the active bound
   refuses, and the generator now draws the format again in that case.
