@@ -616,7 +616,9 @@ The block runs in the same make targets as the demodulator.
   short frames, header errors, duplicates, sink drops, storage and
   subtraction saturation, frames capped at I_MAX, both candidates of a visit
   decoded, a short worst-load case, resets in traffic, counters, the
-  interrupt, every APB refusal, a random soak seed per build, and a smoke
+  interrupt, every APB refusal, the injection sample, a flush while a
+  commit's marker is due, a frame's start and every counter read or cleared
+  in the cycle before, of and after its edge, a random soak seed per build, and a smoke
   run of the target measurements with a read-back of the frame banks.
 - `make coverage` measures lines and branches of the random-access RTL in
   its own sections (`ra_large`, `ra_small`) from those runs, with cover
@@ -629,7 +631,8 @@ The block runs in the same make targets as the demodulator.
   because their lines are gone).
 - `make ra-long` runs the long cases outside CI: the worst admitted load of
   four carriers, the W4 transition, back-to-back frames at the channelizer's
-  minimum spacing, and soak seeds 2 to 41. `make ra-worst-load` runs the
+  minimum spacing, a frame's start at the largest OFFSET, and soak seeds 2
+  to 41. `make ra-worst-load` runs the
   worst admitted load alone.
 - `make ra-targets` measures the plan's targets on the design
   (`make ra-target-lone`, `-residual`, `-two-burst`, `-throughput` and
@@ -680,7 +683,7 @@ this tree.
 In `make test` on this tree, 95 of the block's 97 top-level results pass
 bit-exactly against the model and the sent bits, and the close pair fails in
 both builds (below). The 28 runs of the detector and canceller benches, the
-52 results of the collector benches and the targets' smoke run pass. The
+56 results of the collector benches and the targets' smoke run pass. The
 random-access builds bind the checkers of the channelizer, decoder and
 output unit as well as their own. On the RTL before the pipelining and the
 segment rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
@@ -756,7 +759,8 @@ Layout).
   has the sequencer hold a waiting frame, which only the formal cover task
   reaches. Every slot dirty on every pass cannot be reached with decodable
   traffic, and the worst load keeps 6 of 16 slots dirty in passes 2 to 6
-  while running all eight passes (`make ra-worst-load`). The injection rule
-  is not pinned at its cycle edges, and a flush while a waiting commit's
-  marker is due is reached by no case (dv/known_issues.txt).
+  while running all eight passes (`make ra-worst-load`). The edge between
+  the two injection rules, OVERRUN_COUNT at its cycle edges and a clear of
+  SATURATIONS that meets two increments are reached by no case
+  (dv/known_issues.txt).
 - Not done yet: the release.
