@@ -524,8 +524,8 @@ seeds 1 to 4   eight phases of random geometry (N_S·L_S up to 128), step,
                commits, flushes, retunes, APPLY items and one reset
 =============  ================================================================
 
-``make test TESTS="ra_fcol ra_fcol_small"`` makes the 26 runs in both
-simulators, and all 52 results pass. To see that the checks
+``make test TESTS="ra_fcol ra_fcol_small"`` makes the 28 runs in both
+simulators, and all 56 results pass. To see that the checks
 can fail, we changed the model in 13 places, one at a time (the output
 latency, the rounding, the bank choice, a returned bank serving the decision
 of its own cycle, no DROPPED frame, no CUT frame, no SHORT frame, no retune,
