@@ -551,8 +551,8 @@ when a run of either build hits it.
 ========  ======================  ======================  ============  =================
 section   lines                   branches                cover points  measured by
 ========  ======================  ======================  ============  =================
-ra_large  2,699 of 2,747 (98.3%)  1,115 of 1,177 (94.7%)  46 of 47      ``make coverage``
-ra_small  2,691 of 2,747 (98.0%)  1,103 of 1,177 (93.7%)  44 of 47      ``make coverage``
+ra_large  2,740 of 2,788 (98.3%)  1,129 of 1,190 (94.9%)  46 of 47      ``make coverage``
+ra_small  2,732 of 2,788 (98.0%)  1,117 of 1,190 (93.9%)  44 of 47      ``make coverage``
 ========  ======================  ======================  ============  =================
 
 All 47 cover points are hit in one build or the other. The target is 90% of

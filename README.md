@@ -135,14 +135,14 @@ demodulator's RTL alone but for the channelizer's sweep mask, which leaves
 the synthesized netlist of rdm_chan identical (compared at 32 channels), and
 `make synth` and the long soak were run on this tree. The CI figures come
 from one run of `bash .ci/run` on this tree, on 8 cores, with an empty HOME
-and the machine otherwise idle.
+and one long simulation (`ra_top_frame_edge_max_large`) running beside it.
 
 | what | result | measured by |
 |---|---|---|
-| `bash .ci/run`, both blocks | 859 passed, 0 failed, 13 known issues as listed, in 66 minutes | |
+| `bash .ci/run`, both blocks | 886 passed, 0 failed, 13 known issues as listed, in 45 minutes | |
 | lint and formatting, both blocks and both builds | 17 of 17 pass | `make lint` |
 | elaboration check, both blocks and both builds | 8 of 8 pass | `make elab` |
-| unit testbenches, top-level cases of both blocks in both builds, model self-checks, target smoke runs | 629 pass, 2 known failures (the random-access close pair in both builds) | `make test` |
+| unit testbenches, top-level cases of both blocks in both builds, model self-checks, target smoke runs | 656 pass, 2 known failures (the random-access close pair in both builds) | `make test` |
 | line and branch coverage of the demodulator | 99.2% of lines (2,861 of 2,884) and 98.4% of branches (1,195 of 1,215) in each build, 65 of 65 cover points hit | `make coverage` |
 | formal proofs: the demodulator's 22 properties at 4 channels, the random-access block's 11 at 2 carriers and its cover task | 34 of 34 pass, every property unbounded | `make formal` |
 | deliberate test bugs of both blocks | 51 killed, the other 9 waived or proved equivalent (known issues) | `make mutants-ci` |
@@ -452,14 +452,12 @@ in dv/known_issues.txt. The other open points are these.
   again). It does not happen with the other channels silent or sending
   payload over that prefix, so it comes from the other channels' prefixes.
   How it reaches the Doppler estimate was not traced.
-- CI misses its half-hour aim. With both blocks it took 66 minutes on 8
-  cores in a clean run of this tree, against 43 minutes for the tree before
-  the random-access block's injection cases, its reset case, the collector
-  benches and the reused units' checkers in its builds. The coverage step
-  merges the counts of the runs of `make test` instead of repeating them,
-  and the random-access block's mutants run on a build at -O1. Most of the
-  time is the random-access block's top-level cases, of which 97 run in
-  `make test` on instrumented builds, and its 30 mutants.
+- CI misses its half-hour aim. With both blocks it took 45 minutes on 8
+  cores in a clean run of this tree. The coverage step merges the counts of
+  the runs of `make test` instead of repeating them, and the random-access
+  block's mutants run on a build at -O1. Most of the time is the
+  random-access block's top-level cases, of which 119 run in `make test`,
+  and its 30 mutants.
 - rdm_pwr and rdm_out miss the clock in unit synthesis
   (`make pnr-synth-pwr` and `make pnr-synth-out`, −2.09 and −0.30 ns at the
   slow corner), although their layouts meet it (+1.678 and +4.590 ns, see
@@ -680,7 +678,7 @@ this tree.
 | false deliveries on noise alone | ≤ 1e-5 a slot | none in 76,800 slots of the bit-exact model (the design would take too long), which cannot show the target | `make ra-target-noise RA_TARGET_SCALE=0.25` |
 | worst admitted load, four carriers at 9,600 sym/s, largest I_MAX | no frame dropped | none dropped; the longest frame took 538,442 cycles in SIC against a bound of 10,944,512 | `make ra-worst-load` |
 
-In `make test` on this tree, 95 of the block's 97 top-level results pass
+In `make test` on this tree, 117 of the block's 119 top-level results pass
 bit-exactly against the model and the sent bits, and the close pair fails in
 both builds (below). The 28 runs of the detector and canceller benches, the
 56 results of the collector benches and the targets' smoke run pass. The
@@ -690,9 +688,9 @@ segment rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
 pass), the W4 transition and back-to-back frames at the channelizer's minimum
 spacing, which dropped no frame.
 
-`make coverage` gives, for the random-access RTL, 2,699 of 2,747 lines
-(98.3%) and 1,115 of 1,177 branches (94.7%) in the large build, and 2,691 of
-2,747 lines (98.0%) and 1,103 of 1,177 branches (93.7%) in the small one.
+`make coverage` gives, for the random-access RTL, 2,740 of 2,788 lines
+(98.3%) and 1,129 of 1,190 branches (94.9%) in the large build, and 2,732 of
+2,788 lines (98.0%) and 1,117 of 1,190 branches (93.9%) in the small one.
 Every one of the block's 47 cover points is hit in at least one build (46 in
 the large, 44 in the small). The points missed in one build need a second
 carrier, or a carrier number above the small build's one. The collector
