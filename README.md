@@ -686,7 +686,8 @@ random-access builds bind the checkers of the channelizer, decoder and
 output unit as well as their own. On the RTL before the pipelining and the
 segment rule, `make ra-long` ran its soak seeds 2 to 41 in both builds (80 of 80
 pass), the W4 transition and back-to-back frames at the channelizer's minimum
-spacing, which dropped no frame.
+spacing, which dropped no frame. Its frame start at the largest OFFSET
+(`ra_top_frame_edge_max_large`) passes on this tree in 336,014,781 cycles.
 
 `make coverage` gives, for the random-access RTL, 2,740 of 2,788 lines
 (98.3%) and 1,129 of 1,190 branches (94.9%) in the large build, and 2,732 of
